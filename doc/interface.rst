@@ -1,0 +1,963 @@
+Staghorn-PAM4RX interface specification
+========================================
+
+Staghorn-PAM4RX is the receive DSP of one 106.25 Gb/s PAM4 lane (53.125 GBd). Every DSP
+cycle it takes one block of ``LANES`` ADC samples, trims them, equalizes them with a
+feed-forward equalizer, detects symbols with a speculative 1-tap DFE (SR) or a 4-state
+sliding-block MLSE (LR), recovers the clock from the decisions and delivers Gray-decoded
+bits. ``LANES`` is 160 in the product, must be a multiple of 16, and is 16 or 32 in most
+simulations and in the layout runs. The DSP clock is 332.03 MHz, the recovered clock. The
+configuration port is APB4 on its own 200 MHz clock.
+
+Two variants are built from one source tree:
+
+* LR: 24-tap FFE (``NT`` = 24), MLSE on a 1 + alpha D target, per-symbol reliability flag.
+* SR: 8-tap FFE (``NT`` = 8), 1-tap DFE, no MLSE and no reliability port.
+
+This document is the reference for the RTL, the transaction-level reference model and the
+tests. Where they disagree, this document decides which is fixed. Widths and constants
+named here are defined once in ``rtl/pkg/stg_pkg.sv``.
+
+Conventions
+-----------
+
+* Signed values are two's complement.
+* ``x >>> n`` is an arithmetic shift right, which rounds towards minus infinity.
+* ``satN(x)`` clamps ``x`` to the N-bit signed range, ``[-2^(N-1), 2^(N-1)-1]``.
+* Level index ``d`` is 0, 1, 2, 3 for the levels -3, -1, +1, +3. ``a(d)`` is the nominal
+  symbol value -3, -1, +1, +3.
+* A block is the set of ``LANES`` symbols of one DSP cycle. Lane 0 is the earliest symbol.
+* "Set" means one of the two DSP-side configuration sets, S0 and S1, described in
+  `Commits`_.
+
+Ports
+-----
+
+Both tops have the same ports except ``rx_reliability``, which only the LR top has.
+
+.. list-table:: Ports of ``stg_pam4rx_lr`` and ``stg_pam4rx_sr``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - domain
+     - reset value and meaning
+   * - ``clk_dsp``
+     - in
+     - 1
+     - 
+     - DSP clock, 332.03 MHz
+   * - ``rst_dsp_n``
+     - in
+     - 1
+     - clk_dsp
+     - synchronous reset, active low
+   * - ``pclk``
+     - in
+     - 1
+     - 
+     - configuration clock, 200 MHz, may stop
+   * - ``presetn``
+     - in
+     - 1
+     - pclk
+     - synchronous reset, active low
+   * - ``paddr``
+     - in
+     - 12
+     - pclk
+     - byte address; bits 1:0 are ignored
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - pclk
+     - APB4
+   * - ``pwdata``
+     - in
+     - 32
+     - pclk
+     - 
+   * - ``pstrb``
+     - in
+     - 4
+     - pclk
+     - byte strobes of a write
+   * - ``pprot``
+     - in
+     - 3
+     - pclk
+     - accepted and ignored
+   * - ``prdata``
+     - out
+     - 32
+     - pclk
+     - read data, 0 outside a read access
+   * - ``pready``
+     - out
+     - 1
+     - pclk
+     - always 1, no wait states
+   * - ``pslverr``
+     - out
+     - 1
+     - pclk
+     - valid in the access phase, 0 otherwise
+   * - ``irq``
+     - out
+     - 1
+     - pclk
+     - 0; level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``, registered
+   * - ``adc_data``
+     - in
+     - 7 x LANES
+     - clk_dsp
+     - lane i at bits ``[7i+6:7i]``
+   * - ``adc_slice``
+     - in
+     - 5
+     - clk_dsp
+     - ADC slice of lane 0; lane i came from slice ``(adc_slice + i) mod 32``
+   * - ``adc_valid``
+     - in
+     - 1
+     - clk_dsp
+     - the block is valid
+   * - ``pi_code``
+     - out
+     - 7
+     - clk_dsp
+     - 0; phase interpolator code, 128 steps per UI, a larger code samples later
+   * - ``vga_code``
+     - out
+     - 6
+     - clk_dsp
+     - 32; VGA gain code, a larger code is more gain
+   * - ``ctle_code``
+     - out
+     - 4
+     - clk_dsp
+     - 8; the ``ctle_code`` field of the working set
+   * - ``rx_data``
+     - out
+     - 2 x LANES
+     - clk_dsp
+     - 0; symbol of output lane j at bits ``[2j+1:2j]``, 0 when ``rx_valid`` is low
+   * - ``rx_valid``
+     - out
+     - 1
+     - clk_dsp
+     - 0
+   * - ``rx_reliability``
+     - out
+     - LANES
+     - clk_dsp
+     - 0; LR only, bit j = 1 marks output lane j unreliable, 0 when ``rx_valid`` is low
+
+The tops take the parameter ``LANES`` (default 160). The core ``stg_pam4rx_core`` takes
+``LANES`` and ``VARIANT``.
+
+Clocks and resets
+-----------------
+
+There are two clock domains, DSP (``clk_dsp``, ``rst_dsp_n``) and configuration
+(``pclk``, ``presetn``). Both resets are synchronous and may be asserted alone, at any
+time and for any length, including one cycle. ``pclk`` may stop at any time while
+``clk_dsp`` runs. Only the synchronizer cells sample signals of the other domain, through
+two flip-flops (``SYNC_STAGES`` = 2). Multi-bit data crosses only while a handshake holds
+it stable.
+
+A reset of the DSP domain alone:
+
+* returns the datapath, the loops, the sequencer, both DSP-side sets (to the defaults of
+  the register map) and the working tag (0) to their reset state;
+* holds ``rx_valid`` low and ignores ADC blocks while ``rst_dsp_n`` is low;
+* holds ``pi_code`` at 0, ``vga_code`` at 32 and ``ctle_code`` at the default 8;
+* raises the DSP in-reset flag (below). The configuration side aborts a commit in flight,
+  marks no bank active, and answers COMMIT, CMD and HIST_ADDR writes with PSLVERR until
+  the flag handshake has completed. The banks and the control shadow keep their contents,
+  so software recommits a bank after the reset.
+
+A reset of the configuration domain alone:
+
+* returns the banks, the control shadow, IRQ_STATUS, IRQ_ENABLE, the snapshot registers
+  and the commit status to their defaults;
+* raises the APB in-reset flag. The DSP side cancels every software commit that has not
+  flipped, finishes the drain of one that has flipped without acknowledging it, and then
+  acknowledges the flag. Traffic continues on the working set.
+
+In-reset flag handshakes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each domain has an in-reset flag that is sticky, so that the other domain sees every reset
+however short it is and whether or not its own clock runs.
+
+* ``dsp_rst_flag`` (DSP register) is 1 while ``rst_dsp_n`` is low and stays 1 after the
+  reset until the DSP side sees ``dsp_rst_seen`` high. ``dsp_rst_seen`` (configuration
+  register, reset 0) follows the synchronized ``dsp_rst_flag``. When the configuration
+  side first sees the flag high it aborts an in-flight commit (result ABORTED), drops all
+  its requests and clears ``active_valid``.
+* ``apb_rst_flag`` (configuration register) is 1 while ``presetn`` is low and stays 1
+  after the reset until the configuration side sees ``apb_rst_seen`` high.
+  ``apb_rst_seen`` (DSP register, reset 0) is set once the DSP side sees the synchronized
+  flag high and has no software commit left in progress, and is cleared when it sees the
+  flag low.
+
+The configuration side may raise a request (commit, command, histogram read, event clear)
+only while it is ready: ``apb_rst_flag``, its synchronized ``apb_rst_seen``, the
+synchronized ``dsp_rst_flag`` and ``dsp_rst_seen`` are all 0. COMMIT_STATUS.ready shows
+this. The DSP side serves requests only while ``dsp_rst_flag`` and its synchronized
+``dsp_rst_seen`` are 0, and it arms each request receiver only after it has seen that
+request low while ready. Each side holds its requests and acknowledges low during its own
+reset.
+
+Every crossing that carries a request is a four-phase level handshake: request rises, the
+acknowledge rises, the request falls, the acknowledge falls. Data sent with a request is
+stable from the rise of the request to the fall of the acknowledge; data returned with an
+acknowledge is stable while the acknowledge is high.
+
+No port accepts a transfer while the logic behind it is in reset: while ``rst_dsp_n`` is
+low no ADC block is taken in, and while ``presetn`` is low the APB slave ignores accesses
+(``pready`` stays 1, ``prdata`` and ``pslverr`` are 0, no register changes). An APB access
+in the first ``pclk`` cycle after ``presetn`` rises is served normally, except that COMMIT,
+CMD and HIST_ADDR writes return PSLVERR until the flag handshake completes (about six
+cycles of the slower clock).
+
+Block stream
+------------
+
+The input register captures ``adc_data``, ``adc_slice`` and ``adc_valid`` on every
+``clk_dsp`` edge. A block with ``adc_valid`` low has all its samples replaced by zero at
+the input register. The input register also attaches the set tag: every block captured on
+or after the edge of a flip carries the new working tag, every earlier block the old one.
+The tag travels with the block to the output and never changes on the way. Every stage
+reads its configuration from the set named by the tag of the block it is processing, so
+each block is processed end to end with one set, and all stages switch on the same block.
+
+The pipeline never stalls. A stage whose output block draws on neighbouring blocks marks
+it valid only if every block it drew on was valid:
+
+.. list-table:: Valid rule per stage (b is the block index)
+   :header-rows: 1
+
+   * - stage
+     - output block b is valid when
+   * - input register
+     - ``adc_valid`` of block b
+   * - trim
+     - input block b is valid
+   * - FFE
+     - trimmed blocks b - B .. b + B are all valid, B = ceil((NT - 1) / LANES)
+   * - slicer
+     - FFE blocks b - 1 and b are valid
+   * - MLSE
+     - FFE blocks b - 1, b and b + 1 are valid
+   * - decode
+     - the selected source block b is valid and, with precoding on, the source block
+       b - 1 is valid
+
+Carries that cross a block boundary restart as follows when the previous block is
+invalid: the DFE decision carry restarts at level index 0, the precoding carry at level
+index 0 and the reliability carry at 0. The clock recovery, the offset tracking, the AGC,
+the adaptation engine and the monitors take in only valid blocks.
+
+Latency
+-------
+
+Latency is counted in register stages from the ``adc_data`` pins to the ``rx_data`` pins:
+a block applied before edge n appears on ``rx_data`` after edge n + L - 1. It is fixed
+and equal in every mode of a variant (every cursor position, tap count, precoding and
+order option, and MLSE on or off in LR).
+
+.. list-table:: Latency in DSP cycles
+   :header-rows: 1
+
+   * - stage
+     - LR
+     - SR
+   * - input register
+     - 1
+     - 1
+   * - trim
+     - 2
+     - 2
+   * - FFE, B blocks of lookahead plus the pipeline
+     - B + 4
+     - B + 3
+   * - slicer (the LR slicer runs in parallel with the MLSE)
+     - (3)
+     - 3
+   * - MLSE, including one block of lookahead
+     - 12
+     - 
+   * - decode and output register
+     - 2
+     - 2
+   * - data latency at LANES = 160 and 32 (B = 1)
+     - 22
+     - 12
+   * - data latency at LANES = 16 (B = 2 for LR, 1 for SR)
+     - 23
+     - 12
+   * - loop latency, ``adc_data`` to ``pi_code``, at LANES = 160
+     - 16
+     - 15
+
+The loop latency is input 1 + trim 2 + FFE + slicer 3 + detector 3 + loop filter 1 +
+output register 1. The limits of the specification are 28 cycles (LR) and 14 cycles (SR)
+for the data and 20 cycles for the loop.
+
+Input trim
+----------
+
+Lane i of a block uses slice ``s = (adc_slice + i) mod 32`` and the slice's gain
+``g[s]`` (``trim_gain``, 8 bits unsigned, 128 = 1.0) and applied offset ``o[s]``
+(12 bits signed, 1/16 LSB):
+
+.. code-block:: text
+
+   d   = (x << 4) - o[s]                       13 bits signed
+   c   = d * g[s]                              2^-11 LSB
+   x_t = sat8((c + 2^10) >>> 11)               trimmed sample, 8 bits signed
+
+Offset tracking keeps one accumulator ``acc[s]`` per slice (24 bits signed, 2^-16 LSB,
+reset 0). ``o[s] = acc[s] >>> 12``. When the block is valid and ``ofs_track_en`` of its
+set is 1, every slice that appears in the block moves by the sum of its own trimmed
+samples:
+
+.. code-block:: text
+
+   sum[s] = sum of x_t over the lanes of slice s in the block
+   acc[s] = sat24(acc[s] + (sum[s] << (16 - ofs_mu)))
+
+The update from block b is used by block b + 3 and later. Tracking the mean rather than
+the sign moves an offset that sits inside the inner eye.
+
+The AGC and signal detect share one magnitude measure. Each cycle, ``m`` is the sum of
+``|x_t|`` over lanes 0 to 15 of the trimmed block (0 for an invalid block, ``|-128|`` =
+128). A window is ``2^agc_window`` cycles long, counted by a window counter that restarts
+at the end of each window; ``agc_window`` is read from the set of the block at the end of
+the window. At the end of the window ``mean = min(255, M >> (agc_window + 4))``, where M
+is the sum of ``m`` over the window. Then:
+
+* if ``agc_en``: ``vga_code`` decreases by one if ``mean > agc_target + agc_deadband``
+  and increases by one if ``mean < agc_target - agc_deadband``, saturating at 0 and 63;
+* signal detect is set if ``mean >= sd_assert`` and cleared if ``mean < sd_deassert``,
+  otherwise it holds. It resets to 0. Its falling edge is the loss-of-signal event.
+
+FFE
+---
+
+For output lane k of block b, with trimmed samples indexed relative to lane 0 of block b:
+
+.. code-block:: text
+
+   acc_k = sum over j < N of c[j] * x_t[k + M - j]
+   y_k   = sat8((acc_k + 32) >>> 6)
+
+``c[j]`` is the 9-bit signed tap j (64 = 1.0), ``N = ntaps`` and ``M = main`` from the
+SHAPE group of block b's set. Taps ``j >= N`` read as zero. ``j < M`` are the precursor
+taps, which weigh later samples, and ``c[M-1]`` is the first precursor. ``N`` ranges over
+1 to NT and ``M`` over 0 to NT - 1; values outside these ranges give unspecified data but
+no other effect. Samples before and after block b come from the neighbouring blocks as
+they are (zero for an invalid block).
+
+The hardware is a fixed NT-tap FIR over a window of LANES + NT - 1 samples selected from a
+buffer of NT - 1 samples before the block, the block and NT - 1 samples after it, stored
+oldest first. The window starts at offset M from the oldest sample. The FFE therefore
+computes block b when block b + B arrives, and its latency does not depend on M or N.
+
+References, slicer and DFE
+--------------------------
+
+Levels ``L[0..3]`` (8 bits signed) and the feedback tap ``h`` (8 bits signed, 128 = 1.0;
+the DFE tap in SR and alpha in LR) come from the COEF group of the block's set. The 16
+branch references and the 12 speculative thresholds are:
+
+.. code-block:: text
+
+   r(s,t)  = L[t] + ((h * L[s] + 64) >>> 7)         10 bits signed, s previous, t current
+   th(s,t) = (r(s,t) + r(s,t+1)) >>> 1              t = 0, 1, 2
+
+For lane k with previous decision ``s = d_{k-1}``, the decision is the number of
+thresholds ``th(s,0..2)`` that ``y_k`` exceeds strictly, so a sample equal to a threshold
+takes the lower level. The decision of lane 0 uses the last decision of the previous
+block, or level index 0 when the previous FFE block was invalid. The unit also produces:
+
+.. code-block:: text
+
+   e_k    = sat8(y_k - r(d_{k-1}, d_k))
+   flag_k = (min over t of |y_k - th(d_{k-1}, t)|) < slicer_margin
+
+In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
+engine and the data path when the MLSE is off; ``flag_k`` is then the reliability flag.
+The hardware composes per-lane maps from the previous decision to the current one with a
+parallel prefix, so the only loop across cycles is one 4:1 select.
+
+MLSE (LR)
+---------
+
+The state is the previous symbol's level index, so there are 4 states and 16 branches.
+The branch metric of symbol n from state s to state t is:
+
+.. code-block:: text
+
+   bm_n(s,t) = min(63, |y_n - r(s,t)|)              6 bits unsigned
+
+The block is cut into LANES / 16 sub-blocks. For the sub-block whose core is symbols
+``c0 .. c0+15`` of block b, the window is ``w = c0 - 16`` to ``e = c0 + 31``; symbols
+outside block b are taken from blocks b - 1 and b + 1, and every branch metric in the
+window uses block b's references. With metrics that are exact integers (at most 3,024, 12
+bits):
+
+.. code-block:: text
+
+   F_{w-1}(s) = 0;  F_n(t) = min over s of F_{n-1}(s) + bm_n(s,t)     n = w .. c0+15
+   B_e(t)     = 0;  B_n(s) = min over t of bm_{n+1}(s,t) + B_{n+1}(t)  n = e-1 .. c0
+   S_n(t)     = F_n(t) + B_n(t)
+
+The decisions of the core follow one minimum-cost path through the window:
+
+.. code-block:: text
+
+   d_{c0} = argmin over t of S_{c0}(t)
+   d_n    = argmin over t of bm_n(d_{n-1}, t) + B_n(t)                 n = c0+1 .. c0+15
+
+An argmin takes the lowest level index among equal values. The decided sequence is
+therefore a minimum-cost path of the window even when metrics tie, and a forward Viterbi
+over the same window traced back from the best final state gives the same decisions except
+where two minimum-cost paths exist. The reliability flag of core symbol n is set when the
+second-smallest ``S_n(t)`` exceeds the smallest by less than ``mlse_rel_thr`` (equal
+smallest values give a difference of 0).
+
+The hardware uses look-ahead min-plus products of consecutive branch-metric matrices and
+prefix maps for the decisions; any association order gives the same integers. The MLSE
+runs continuously in the LR build and waits one block for its lookahead. Its latency, FFE
+output to decisions, is 12 cycles.
+
+Decode
+------
+
+Per block, the decode unit selects the source from the block's set: in LR the MLSE when
+``mlse.enable`` is 1, otherwise the slicer (delayed to the same latency); in SR the
+slicer. Then, per symbol, in lane order:
+
+.. code-block:: text
+
+   u_k = precode_en ? (p_k + p_{k-1}) mod 4 : p_k     p = selected level index
+   bits_k = gray(u_k): 0 -> 00, 1 -> 01, 2 -> 11, 3 -> 10 (MSB first transmitted)
+   rel_k  = precode_en ? (f_k | f_{k-1}) : f_k        f = selected source flag (LR)
+
+``p_{-1}`` and ``f_{-1}`` are the last selected level index and flag of the previous block,
+or 0 when the previous source block was invalid. With ``lane_rev`` the symbol of lane k is
+placed on output lane LANES - 1 - k, and with ``bit_swap`` the two bits of every symbol
+are swapped. ``rx_reliability`` follows the symbol. ``rx_data`` and ``rx_reliability``
+are 0 on a cycle with ``rx_valid`` low.
+
+Clock recovery
+--------------
+
+Detector
+~~~~~~~~
+
+For each slicer block, with decisions d and errors e:
+
+.. code-block:: text
+
+   pd_k   = e_k * a(d_{k-1}) - e_{k-1} * a(d_k)       k = 1 .. LANES-1
+   pd_sum = sum of pd_k                               20 bits signed
+
+Lane 0 is left out, so the detector needs nothing from the previous block.
+``pd_in = pd_sum`` for a valid block and 0 for an invalid one.
+
+Loop filter
+~~~~~~~~~~~
+
+The loop keeps the phase ``theta`` (23 bits unsigned, 7 integer bits, wrapping modulo 128
+codes) and the frequency ``f`` (20 bits signed, codes per cycle with 16 fraction bits,
+limited to ``±FREQ_MAX`` = ±402,653, which is ±6.144 codes per cycle or ±300 ppm). Both
+reset to 0. The gains come from the GEAR group of the set named by the detector block's
+tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
+
+.. code-block:: text
+
+   p     = clamp(sh(pd_in, kp), -(pmax << 12), +(pmax << 12))
+   i     = sh(pd_in, ki)
+   aid   = faid_en ? (late ? -(faid_step << 6) : early ? (faid_step << 6) : 0) : 0
+   theta = (theta + f + p) mod 2^23
+   f     = clamp(f + i + aid, -FREQ_MAX, +FREQ_MAX)
+   pi_code = theta[22:16], registered once more
+
+``theta`` uses the old value of ``f``. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps
+the code step within one code of the frequency path's own step
+``floor(theta + f) - floor(theta)``; this is the phase-code step bound. The tracking gear
+keeps ``pmax`` <= 16.
+
+With ``cdr_manual`` = 1, ``f`` holds, ``p`` and the aid are not applied, and ``theta``
+moves one code per cycle towards ``manual_code``: with ``dist`` the 7-bit signed value of
+``manual_code - theta[22:16]``, ``theta`` gains 1.0 when ``dist > 0``, loses 1.0 when
+``dist < 0`` and holds when it is 0 (fraction unchanged). Leaving manual mode continues
+from the current ``theta`` and ``f``, so neither switch steps the code. No commit writes
+``theta`` or ``f``.
+
+Cycle slips and frequency aid
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector's S-curve is close to a sawtooth, negative when sampling late, with its edge
+at half a UI. A slip is a jump across the edge between two consecutive valid blocks, with
+``T = slip_thr``:
+
+* late slip: previous valid ``pd_in < -T`` and this one ``> +T`` (the sampling point
+  drifts later, so ``f`` is too high);
+* early slip: previous ``> +T`` and this one ``< -T``.
+
+The previous valid value resets to 0. Slips are detected in both gears. The aid acts only
+when ``faid_en`` is 1 (acquisition gear).
+
+Lock detector
+~~~~~~~~~~~~~
+
+A lock window is ``2^lock_window`` cycles, with its own counter. Over a window the
+detector accumulates ``P`` = sum of ``pd_in`` and counts slips (saturating at 255), and it
+notes ``f`` at the start. At the end of the window, with ``mean = |P| >> lock_window``
+and ``drift = |f - f_start|``:
+
+* good: no slip, ``mean <= lock_pd_thr`` and ``drift <= lock_f_thr``;
+* bad: ``slips >= lol_slips`` or ``mean > lol_pd_thr`` or ``drift > lol_f_thr``.
+
+Lock (reset 0) rises at the end of ``lock_good + 1`` consecutive good windows and falls at
+the end of a bad window. The fall of lock is the loss-of-lock event. Requiring a window
+free of slips keeps lock from being declared, or held, while the loop slips cycles with a
+near-zero mean.
+
+Adaptation
+----------
+
+The adaptation engine is not built yet. It will visit the coefficients in round-robin
+order, one per valid block: FFE taps 0 to NT - 1, the feedback tap, levels 0 to 3. For a
+tap j the update is the sign-sign correlation over lanes 0 to 15 of the block, ``sum of
+sign(e_k) * sign(x_t[k + M - j])``, shifted by ``mu_ffe``; levels and the feedback tap use
+the decision class and the previous decision. Leakage moves every accumulator towards zero
+by ``leak``. Each update is clamped to the bounds in CTRL (``bound_tap``, ``bound_fb``,
+``level_min``, ``level_max``), ``adapt_freeze`` stops all updates, ``hold_tap``,
+``hold_fb`` and ``hold_level`` stop single ones, and the main and first precursor taps are
+held by default. A tap with index ``j >= ntaps`` is held, and its coefficient and
+accumulator are kept at zero in the working set, so a tap enabled later by a SHAPE commit
+starts from zero.
+
+An update carries the tag of the blocks it was computed from. The commit controller writes
+it into the working set when the tag equals the working tag; otherwise it is dropped. An
+update on the cycle of a flip is dropped.
+
+Commits
+-------
+
+The DSP side owns two sets, S0 and S1. One is the working set: new blocks are tagged with
+it and adaptation writes into it. The other is draining (the old working set, frozen at
+the flip and still read by old-tagged blocks) or free. The APB side owns two banks, each
+holding the groups COEF, SHAPE, MLSE and GEAR, and one control shadow holding CTRL.
+
+.. list-table:: Commit groups
+   :header-rows: 1
+
+   * - bit
+     - group
+     - contents
+   * - 0
+     - COEF
+     - FFE taps, feedback tap (alpha or DFE tap), levels, MLSE reliability threshold,
+       slicer margin
+   * - 1
+     - SHAPE
+     - tap count, main-cursor position
+   * - 2
+     - MLSE
+     - MLSE enable (LR; ignored in SR)
+   * - 3
+     - GEAR
+     - loop gains kp, ki, pmax, frequency aid
+   * - 4
+     - CTRL
+     - the control shadow
+
+A software commit runs as follows.
+
+1. Software writes the bank it will commit (not the active one) and/or the control shadow,
+   then writes COMMIT with the group mask and the bank select. The write returns PSLVERR
+   and does nothing if a commit is in flight, if the block is not ready (see the in-reset
+   flag handshakes), if the mask is empty once the MLSE bit is dropped in SR, or if the
+   mask holds a bank group and the selected bank is the active one.
+2. Otherwise the configuration side locks the selected bank (when the mask holds a bank
+   group) and the control shadow (when it holds CTRL), and raises the commit request with
+   the mask, the bank and the shadow. Writes to a locked bank or shadow return PSLVERR. A
+   commit is in flight from this point while the request or the synchronized acknowledge
+   is high.
+3. The DSP side arms, sees the request and asks the sequencer for a grant. The sequencer
+   grants software commits in idle, tracking and fail, and never while one of its own
+   commits is outstanding. A software commit that is still waiting for its flip when the
+   sequencer leaves idle or tracking, enters fail, or leaves fail on a start command ends
+   as aborted. Until the sequencer is built, every commit is granted at once.
+4. After the grant, the DSP side copies the masked groups into the free set in one cycle
+   and waits ``COPY_WAIT`` = 4 cycles, longer than the reset-flag synchronizer. An APB
+   reset that overlapped the copy is seen within this wait and cancels the commit.
+5. On the next epoch boundary the flip happens on one edge: the unmasked groups are copied
+   from the working set into the new set, the new set becomes the working set, and the
+   input tag flips. The epoch counter is a 16-bit counter that runs from the DSP reset; an
+   epoch boundary is an edge at which its low ``E`` bits become zero, ``E =
+   max(4, epoch_log2)`` of the working set (default 8, 256 cycles).
+6. The DSP side then drains for ``DRAIN_CYCLES`` = 32 cycles, longer than the deepest
+   pipeline, after which the old set is free. It raises the acknowledge with result DONE.
+   When the configuration side sees it, the committed bank becomes the active bank (if the
+   mask held a bank group), the locks are released, the result is recorded, the COMMIT
+   event is raised and the request falls.
+
+A commit ends as ABORTED when the sequencer aborts it before the flip, when the DSP domain
+is reset (the configuration side sees the DSP in-reset flag) or when the DSP side is reset
+while the request is high. An APB reset cancels every software commit that has not flipped
+and lets one that has flipped finish its drain; neither is acknowledged. A commit whose
+copy an APB reset overlapped therefore never flips.
+
+The sequencer issues its own commits (GEAR with the acquisition or tracking preset of
+CTRL, MLSE with enable 1) inside the DSP domain through the same copy, flip and drain, so
+they need no configuration clock. A commit can complete while ``pclk`` is stopped; the
+configuration side sees the acknowledge when its clock returns.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - APB write to a bank or the shadow during a commit's copy
+     - the bank and shadow being copied are locked, so the write returns PSLVERR and the
+       copy sees stable data; writes to the other bank proceed
+   * - software commit and sequencer commit
+     - never outstanding together: a software commit is granted only when no sequencer
+       commit is outstanding, and the sequencer starts a commit only when no granted
+       software commit is outstanding. When both ask on the same cycle, the software commit
+       waits.
+   * - adaptation update and flip
+     - an update on the flip cycle is dropped; after the flip, updates with the old tag are
+       dropped, so the draining set never changes
+   * - adaptation update and the copy of a commit
+     - the copy writes the free set and updates write the working set; updates up to the
+       cycle before the flip are carried into the new set for the unmasked groups
+   * - two commits back to back
+     - the second COMMIT returns PSLVERR until the first has ended
+   * - snapshot and a counter increment
+     - the snapshot captures every status field and counter on one DSP edge; an increment
+       on that edge is in the snapshot if it is in the counter after the edge
+   * - interrupt set and clear on one cycle
+     - set wins on both sides: a W1C of a bit on the cycle its event is raised leaves the
+       bit set, and a DSP event on the cycle its clear arrives leaves it sticky
+   * - histogram update and readout of the same bin
+     - the read returns the count before or after the update; the order is free and no
+       update is lost
+
+Interrupts
+~~~~~~~~~~
+
+DSP events (LOS, LOL, bring-up done and fail, PRBS error, histogram full) are sticky in the
+DSP domain and cross as levels. The configuration side sets IRQ_STATUS bit when the
+synchronized level is high and no clear of that bit is in progress. A W1C of the bit
+clears it and starts a clear handshake for that event; the DSP side clears its sticky bit
+on the request and acknowledges. Until the handshake ends, the synchronized level is not
+looked at for that bit. Two events in a row can therefore never cancel, and an event raised
+while ``pclk`` is stopped is seen when it returns. The COMMIT event is raised on the
+configuration side when a commit ends, done or aborted.
+
+Commands and snapshot
+~~~~~~~~~~~~~~~~~~~~~
+
+Writing a 1 to a CMD bit starts a four-phase handshake for that command; the write returns
+PSLVERR and starts nothing if any selected command is busy or the block is not ready.
+SNAPSHOT captures the whole status of the DSP side on one edge and returns it with the
+acknowledge; the configuration side copies it into the snapshot registers, which then
+read the same values until the next snapshot.
+
+Register map
+------------
+
+All registers are 32 bits at word-aligned byte addresses. Writes use ``pstrb``: a byte
+whose strobe is 0 keeps its value (for COMMIT, CMD and IRQ_STATUS it counts as zero).
+Reserved bits read 0 and ignore writes. PSLVERR is returned, with no effect, for an access
+to an unmapped address, a write to a read-only register, and the cases given with each
+register.
+
+.. list-table:: Registers
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x53544701
+     - identification
+   * - 0x004
+     - CONFIG
+     - RO
+     - 
+     - [15:0] LANES, [20:16] NT, [24] variant (0 LR, 1 SR)
+   * - 0x008
+     - COMMIT
+     - WO, reads 0
+     - 
+     - [4:0] group mask (COEF, SHAPE, MLSE, GEAR, CTRL), [8] bank select
+   * - 0x00C
+     - COMMIT_STATUS
+     - RO
+     - 0x0
+     - [0] busy, [2:1] result of the last commit (0 none, 1 done, 2 aborted),
+       [3] active_valid, [4] active bank, [5] ready, [6] bank 0 locked,
+       [7] bank 1 locked, [8] shadow locked, [13:9] mask of the last commit
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0x0
+     - [0] COMMIT, [1] LOS, [2] LOL, [3] BRINGUP_DONE, [4] BRINGUP_FAIL, [5] PRBS,
+       [6] HIST_FULL
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0x0
+     - [6:0] enable per IRQ_STATUS bit
+   * - 0x018
+     - CMD
+     - WO, reads 0
+     - 
+     - [0] START, [1] SNAPSHOT, [2] CLEAR, [3] HIST_RUN, [4] HIST_STOP
+   * - 0x01C
+     - CMD_STATUS
+     - RO
+     - 0x0
+     - [4:0] busy per command, [8] a snapshot has completed
+   * - 0x020
+     - SNAP_CDR
+     - RO
+     - 0x0
+     - [6:0] pi_code, [8] lock, [9] tracking gear (``faid_en`` = 0)
+   * - 0x024
+     - SNAP_FREQ
+     - RO
+     - 0x0
+     - f, sign-extended
+   * - 0x028
+     - SNAP_AGC
+     - RO
+     - 0x0
+     - [5:0] vga_code, [8] signal detect
+   * - 0x02C
+     - SNAP_SET
+     - RO
+     - 0x0
+     - [15:0] flip count (wrapping), [16] working tag, [23:20] sequencer state,
+       [24] PRBS checker in sync
+   * - 0x030
+     - SNAP_PRBS_ERR
+     - RO
+     - 0x0
+     - PRBS bit errors, saturating
+   * - 0x034
+     - SNAP_PRBS_BITS
+     - RO
+     - 0x0
+     - PRBS bits checked / 2^16, saturating
+   * - 0x038
+     - SNAP_SNR_SIG
+     - RO
+     - 0x0
+     - SNR signal sum of the last window
+   * - 0x03C
+     - SNAP_SNR_ERR
+     - RO
+     - 0x0
+     - SNR error sum of the last window
+   * - 0x040
+     - HIST_ADDR
+     - RW
+     - 0x0
+     - [8:0] bin (row x 32 + column); a write starts a read, PSLVERR when one is busy or
+       the block is not ready
+   * - 0x044
+     - HIST_DATA
+     - RO
+     - 0x0
+     - [15:0] count, [31] read complete
+   * - 0x080 + 4s
+     - SNAP_OFFSET[s]
+     - RO
+     - 0x0
+     - [11:0] applied offset of slice s, 1/16 LSB, sign-extended
+   * - 0x100 + 4w
+     - BANK0 word w
+     - RW
+     - see below
+     - bank 0; PSLVERR while bank 0 is active or locked
+   * - 0x180 + 4w
+     - BANK1 word w
+     - RW
+     - see below
+     - bank 1; PSLVERR while bank 1 is active or locked
+   * - 0x200 + 4w
+     - CTRL word w
+     - RW
+     - see below
+     - control shadow; PSLVERR while locked
+
+.. list-table:: Bank words (both banks)
+   :header-rows: 1
+
+   * - word
+     - group
+     - fields
+     - reset (LR / SR)
+   * - 0 .. 23
+     - COEF
+     - [8:0] FFE tap w, signed, 64 = 1.0 (SR: words 8 to 23 are reserved)
+     - 64 at the main cursor (3 / 1), else 0
+   * - 24
+     - COEF
+     - [7:0] feedback tap, signed, 128 = 1.0 (alpha in LR, DFE tap in SR)
+     - 64 / 0
+   * - 25
+     - COEF
+     - [7:0] L0, [15:8] L1, [23:16] L2, [31:24] L3, signed
+     - -96, -32, 32, 96
+   * - 26
+     - COEF
+     - [7:0] mlse_rel_thr, [15:8] slicer_margin
+     - 8, 8
+   * - 27
+     - SHAPE
+     - [4:0] ntaps, [12:8] main
+     - 24, 3 / 8, 1
+   * - 28
+     - MLSE
+     - [0] enable
+     - 0
+   * - 29
+     - GEAR
+     - [4:0] kp, [12:8] ki, [23:16] pmax, [24] faid_en
+     - the acquisition preset
+   * - 30
+     - GEAR
+     - [7:0] faid_step
+     - the acquisition preset
+   * - 31
+     - 
+     - reserved
+     - 0
+
+.. list-table:: Control shadow words (group CTRL)
+   :header-rows: 1
+
+   * - word
+     - fields
+     - reset
+   * - 0 .. 7
+     - trim gain of slices 4w .. 4w+3, one byte each, 128 = 1.0
+     - 128
+   * - 8
+     - [0] ofs_track_en, [11:8] ofs_mu
+     - 0, 10
+   * - 9
+     - [0] agc_en, [11:8] agc_window, [23:16] agc_target, [31:24] agc_deadband
+     - 0, 8, 24, 2
+   * - 10
+     - [7:0] sd_assert, [15:8] sd_deassert
+     - 8, 4
+   * - 11
+     - [0] precode_en, [1] lane_rev, [2] bit_swap
+     - 0
+   * - 12
+     - [3:0] epoch_log2
+     - 8
+   * - 13
+     - [0] cdr_manual, [14:8] manual_code, [19:16] ctle_code
+     - 0, 0, 8
+   * - 14
+     - [15:0] slip_thr
+     - 2000
+   * - 15
+     - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
+     - 10, 1, 4, 64
+   * - 16
+     - [15:0] lol_pd_thr, [31:16] lock_f_thr
+     - 256, 4096
+   * - 17
+     - [15:0] lol_f_thr
+     - 16384
+   * - 18, 19
+     - acquisition gear preset, laid out as bank words 29 and 30
+     - kp 12, ki 22, pmax 64, faid_en 1, faid_step 32
+   * - 20, 21
+     - tracking gear preset, laid out as bank words 29 and 30
+     - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0
+   * - 22
+     - [0] adapt_freeze, [11:8] mu_ffe, [15:12] mu_level, [19:16] mu_fb, [27:24] leak
+     - 1, 8, 8, 8, 0
+   * - 23
+     - [23:0] hold_tap, [24] hold_fb, [25] hold_level
+     - main and first precursor taps held
+   * - 24
+     - [7:0] bound_tap, [14:8] bound_fb, [22:16] level_min, [30:24] level_max
+     - 255, 127, 8, 120
+   * - 25
+     - [1:0] prbs_poly (0 PRBS7, 1 PRBS15, 2 PRBS31), [2] prbs_en, [3] hist_mode,
+       [11:8] snr_window
+     - 2, 0, 0, 10
+   * - 26
+     - [15:0] t_sigdet, [31:16] t_agc
+     - 1024, 2048
+   * - 27
+     - [15:0] t_acq, [31:16] t_ffe
+     - 8192, 16384
+   * - 28
+     - [15:0] t_track
+     - 1024
+
+Both DSP-side sets reset to the defaults of the bank and shadow words above.
+
+Monitors
+--------
+
+The monitors are not built yet. They take only valid blocks.
+
+* SNR: over ``2^snr_window`` valid blocks, the sums of ``y_k^2`` and ``e_k^2`` over lanes
+  0 to 15 (32 bits, saturating) are kept; the last complete window is in the snapshot.
+* Histogram: 32 columns of ``(y + 128) >> 3`` by 16 rows, the row being the previous
+  lane's ``(y + 128) >> 4`` (``hist_mode`` 0) or the slice group ``slice >> 1`` (mode
+  1), of 16-bit saturating counters in one 1R1W RAM, one sample (lane 0) per valid block,
+  with read-modify-write forwarding. HIST_RUN clears the RAM (512 cycles) and starts
+  counting, HIST_STOP stops it. A counter reaching 65,535 raises HIST_FULL.
+* PRBS checker on the decoded bits in transmit order (before the order options): PRBS7,
+  15 or 31 selected by ``prbs_poly``, self-synchronizing from the received bits, counting
+  bit errors and checked bits while ``prbs_en`` is 1. Sync is lost after 32 errors in one
+  block. An error raises the PRBS event. CLEAR zeroes the counters.
+* LOS is the fall of signal detect, LOL the fall of lock.
+
+Bring-up sequencer
+------------------
+
+The sequencer is not built yet. Its states are IDLE, WAIT_SIGNAL, AGC, ACQUIRE, FFE,
+MLSE (LR), TRACK, REACQUIRE and FAIL. START leaves IDLE or FAIL for WAIT_SIGNAL. Each
+state has a timer from CTRL (``t_sigdet``, ``t_agc``, ``t_acq``, ``t_ffe``, ``t_track``)
+and moves on when its condition holds or to FAIL when the timer expires, so it always
+progresses. ACQUIRE commits the acquisition gear, TRACK the tracking gear and MLSE the
+enable, each through the commit path. Loss of lock or of signal in TRACK freezes
+adaptation and returns to ACQUIRE with the frozen taps. With the defaults, bring-up from
+signal detect to TRACK takes at most 2,048 + 8,192 + 16,384 + 2 x 288 cycles, within the
+specification's 2^15. Software commits are granted in IDLE, TRACK and FAIL.
+
+Observation points for testbenches
+----------------------------------
+
+The core names two signals for testbenches: ``in_tag``, the tag of the block in the input
+register, and ``flip``, high for one cycle on the edge at which the tag flips. The
+reference model takes the flip edge from ``flip`` and checks everything else.

@@ -1,0 +1,15 @@
+// Decision bundle of the slicer: tentative decisions, errors and margin flags per lane.
+interface stg_dec_if #(
+    parameter int unsigned LANES = 160
+);
+  import stg_pkg::*;
+
+  logic valid;
+  logic tag;
+  sym_t [LANES-1:0] sym;  // level index 0..3
+  err_t [LANES-1:0] err;  // y - r(previous, current), saturated
+  logic [LANES-1:0] flag;  // distance to the nearest threshold below slicer_margin
+
+  modport src(output valid, output tag, output sym, output err, output flag);
+  modport dst(input valid, input tag, input sym, input err, input flag);
+endinterface
