@@ -345,6 +345,11 @@ is the sum of ``m`` over the window. Then:
 * signal detect is set if ``mean >= sd_assert`` and cleared if ``mean < sd_deassert``,
   otherwise it holds. It resets to 0. Its falling edge is the loss-of-signal event.
 
+The window counter advances once per cycle with the block at the trim output and resets
+to 0. On the cycle it holds a window's last block, ``M`` includes that block's ``m``, and
+``vga_code`` and signal detect take their new values on the next edge. A block captured on
+input edge n that ends a window therefore changes ``vga_code`` after edge n + 3.
+
 FFE
 ---
 
@@ -488,7 +493,9 @@ tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
    f     = clamp(f + i + aid, -FREQ_MAX, +FREQ_MAX)
    pi_code = theta[22:16], registered once more
 
-``theta`` uses the old value of ``f``. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps
+``theta`` uses the old value of ``f``. The ``pd_in`` of a block captured on input edge n
+updates ``theta`` on edge n + L - 2 and so reaches ``pi_code`` after edge n + L - 1, where
+L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps
 the code step within one code of the frequency path's own step
 ``floor(theta + f) - floor(theta)``; this is the phase-code step bound. The tracking gear
 keeps ``pmax`` <= 16.
@@ -526,7 +533,9 @@ and ``drift = |f - f_start|``:
 * bad: ``slips >= lol_slips`` or ``mean > lol_pd_thr`` or ``drift > lol_f_thr``.
 
 Lock (reset 0) rises at the end of ``lock_good + 1`` consecutive good windows and falls at
-the end of a bad window. The fall of lock is the loss-of-lock event. Requiring a window
+the end of a bad window. The window counter advances once per cycle with ``pd_in`` at the
+loop filter input and resets to 0; lock changes on the edge after the window's last
+``pd_in``. The fall of lock is the loss-of-lock event. Requiring a window
 free of slips keeps lock from being declared, or held, while the loop slips cycles with a
 near-zero mean.
 
