@@ -253,8 +253,8 @@ it valid only if every block it drew on was valid:
    * - MLSE
      - FFE blocks b - 1, b and b + 1 are valid
    * - decode
-     - the selected source block b is valid and, with precoding on, the source block
-       b - 1 is valid
+     - the selected source block b is valid and, with precoding on, the source that block
+       b - 1 selected by its own set was valid for block b - 1
 
 Carries that cross a block boundary restart as follows when the previous block is
 invalid: the DFE decision carry restarts at level index 0, the precoding carry at level
@@ -343,10 +343,12 @@ is the sum of ``m`` over the window. Then:
 * if ``agc_en``: ``vga_code`` decreases by one if ``mean > agc_target + agc_deadband``
   and increases by one if ``mean < agc_target - agc_deadband``, saturating at 0 and 63;
 * signal detect is set if ``mean >= sd_assert`` and cleared if ``mean < sd_deassert``,
-  otherwise it holds. It resets to 0. Its falling edge is the loss-of-signal event.
+  otherwise it holds; when both conditions hold, set wins. It resets to 0. Its falling edge is the loss-of-signal event.
 
-The window counter advances once per cycle with the block at the trim output and resets
-to 0. On the cycle it holds a window's last block, ``M`` includes that block's ``m``, and
+The window counter advances once per cycle with the block at the trim output and starts
+at 0 on the first cycle after the DSP reset. A window ends on the cycle the counter is at
+least ``2^agc_window - 1``, which also covers a window length reduced by a commit. On the
+cycle it holds a window's last block, ``M`` includes that block's ``m``, and
 ``vga_code`` and signal detect take their new values on the next edge. A block captured on
 input edge n that ends a window therefore changes ``vga_code`` after edge n + 3.
 

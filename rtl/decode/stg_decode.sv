@@ -1,0 +1,207 @@
+// Symbol decode: source select, precoding, Gray bits, lane order and the output register.
+module stg_decode
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR
+) (
+    input  logic                          clk_dsp,
+    input  logic                          rst_dsp_n,
+           stg_dec_if.dst                 slc_dec,
+           stg_blk_if.dst                 mlse_blk,
+           stg_set_if.stage               sets,
+    output logic            [2*LANES-1:0] rx_data,
+    output logic                          rx_valid,
+    output logic            [  LANES-1:0] rx_reliability
+);
+
+  localparam bit HAS_MLSE = (VARIANT == VARIANT_LR);
+  localparam int unsigned ALIGN_DELAY = HAS_MLSE ? LAT_MLSE - LAT_SLICER : 0;
+  localparam int unsigned MLSE_FLAG = SYM_W;  // bit of an MLSE lane holding its flag
+
+  typedef logic [SYM_W-1:0] bits_t;
+
+  // CONFIGURATION
+  // Only the MLSE enable and the decode fields of the two sets are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  set_t             select_set;
+  set_t             order_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SLICER ALIGNMENT
+  logic             aligned_valid;
+  logic             aligned_tag;
+  sym_t [LANES-1:0] aligned_sym;
+  logic [LANES-1:0] aligned_flag;
+
+  if (ALIGN_DELAY > 0) begin : g_align
+    logic [ALIGN_DELAY-1:0]            valid_pipe;
+    logic [ALIGN_DELAY-1:0]            tag_pipe;
+    sym_t [ALIGN_DELAY-1:0][LANES-1:0] sym_pipe;
+    logic [ALIGN_DELAY-1:0][LANES-1:0] flag_pipe;
+
+    always_ff @(posedge clk_dsp) begin
+      if (!rst_dsp_n) begin
+        valid_pipe <= '0;
+        tag_pipe   <= '0;
+      end else begin
+        valid_pipe <= {valid_pipe[ALIGN_DELAY-2:0], slc_dec.valid};
+        tag_pipe   <= {tag_pipe[ALIGN_DELAY-2:0], slc_dec.tag};
+      end
+    end
+
+    always_ff @(posedge clk_dsp) begin
+      sym_pipe  <= {sym_pipe[ALIGN_DELAY-2:0], slc_dec.sym};
+      flag_pipe <= {flag_pipe[ALIGN_DELAY-2:0], slc_dec.flag};
+    end
+
+    assign aligned_valid = valid_pipe[ALIGN_DELAY-1];
+    assign aligned_tag   = tag_pipe[ALIGN_DELAY-1];
+    assign aligned_sym   = sym_pipe[ALIGN_DELAY-1];
+    assign aligned_flag  = flag_pipe[ALIGN_DELAY-1];
+  end else begin : g_direct
+    assign aligned_valid = slc_dec.valid;
+    assign aligned_tag   = slc_dec.tag;
+    assign aligned_sym   = slc_dec.sym;
+    assign aligned_flag  = slc_dec.flag;
+  end
+
+  // SOURCE SELECT
+  logic             source_valid;
+  sym_t [LANES-1:0] source_sym;
+  logic [LANES-1:0] source_flag;
+
+  assign select_set = sets.view(aligned_tag);
+
+  if (HAS_MLSE) begin : g_select
+    logic use_mlse;
+
+    assign use_mlse = select_set.mlse.enable;
+    assign source_valid = use_mlse ? mlse_blk.valid : aligned_valid;
+
+    always_comb begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        source_sym[lane]  = use_mlse ? mlse_blk.data[lane][SYM_W-1:0] : aligned_sym[lane];
+        source_flag[lane] = use_mlse ? mlse_blk.data[lane][MLSE_FLAG] : aligned_flag[lane];
+      end
+    end
+
+    // The MLSE tag equals the aligned slicer tag of the same block, so only the latter is read
+    logic unused_mlse_tag;
+    assign unused_mlse_tag = mlse_blk.tag;
+  end else begin : g_slicer_only
+    assign source_valid = aligned_valid;
+    assign source_sym   = aligned_sym;
+    assign source_flag  = '0;
+
+    // SR has no MLSE and no reliability output, so the MLSE port and the slicer flags are unread
+    logic unused_mlse;
+    assign unused_mlse = ^{mlse_blk.valid, mlse_blk.tag, mlse_blk.data, aligned_flag};
+  end
+
+  // The errors feed the clock recovery and adaptation only
+  logic unused_errors;
+  assign unused_errors = ^slc_dec.err;
+
+  // PRECODING AND GRAY DECODE
+  logic              carry_valid;
+  sym_t              carry_sym;
+  logic              carry_flag;
+  sym_t  [LANES-1:0] prior_sym;
+  logic  [LANES-1:0] prior_flag;
+  bits_t [LANES-1:0] decoded_bits;
+  logic  [LANES-1:0] decoded_reliability;
+  logic              decoded_valid;
+
+  always_comb begin
+    prior_sym[0]  = carry_valid ? carry_sym : '0;
+    prior_flag[0] = carry_valid && carry_flag;
+    for (int unsigned lane = 1; lane < LANES; lane++) begin
+      prior_sym[lane]  = source_sym[lane-1];
+      prior_flag[lane] = source_flag[lane-1];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (select_set.ctrl.precode_en) begin
+        decoded_bits[lane]        = gray_bits(source_sym[lane] + prior_sym[lane]);
+        decoded_reliability[lane] = source_flag[lane] || prior_flag[lane];
+      end else begin
+        decoded_bits[lane]        = gray_bits(source_sym[lane]);
+        decoded_reliability[lane] = source_flag[lane];
+      end
+    end
+  end
+
+  assign decoded_valid = source_valid && (carry_valid || !select_set.ctrl.precode_en);
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      carry_valid <= 1'b0;
+      carry_sym   <= '0;
+      carry_flag  <= 1'b0;
+    end else begin
+      carry_valid <= source_valid;
+      carry_sym   <= source_sym[LANES-1];
+      carry_flag  <= source_flag[LANES-1];
+    end
+  end
+
+  // STAGE 1 REGISTER
+  logic              order_valid;
+  logic              order_tag;
+  bits_t [LANES-1:0] order_bits;
+  logic  [LANES-1:0] order_reliability;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      order_valid <= 1'b0;
+      order_tag   <= 1'b0;
+    end else begin
+      order_valid <= decoded_valid;
+      order_tag   <= aligned_tag;
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    order_bits        <= decoded_bits;
+    order_reliability <= decoded_reliability;
+  end
+
+  // LANE AND BIT ORDER
+  bits_t [LANES-1:0] placed_bits;
+  logic  [LANES-1:0] placed_reliability;
+
+  assign order_set = sets.view(order_tag);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (order_set.ctrl.lane_rev) begin
+        placed_bits[lane]        = order_bits[LANES-1-lane];
+        placed_reliability[lane] = order_reliability[LANES-1-lane];
+      end else begin
+        placed_bits[lane]        = order_bits[lane];
+        placed_reliability[lane] = order_reliability[lane];
+      end
+      if (order_set.ctrl.bit_swap) begin
+        placed_bits[lane] = {placed_bits[lane][0], placed_bits[lane][1]};
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  // In SR the flags are tied low, so the reliability register is constant zero
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      rx_valid       <= 1'b0;
+      rx_data        <= '0;
+      rx_reliability <= '0;
+    end else begin
+      rx_valid       <= order_valid;
+      rx_data        <= order_valid ? placed_bits : '0;
+      rx_reliability <= order_valid ? placed_reliability : '0;
+    end
+  end
+
+endmodule
