@@ -369,6 +369,10 @@ taps, which weigh later samples, and ``c[M-1]`` is the first precursor. ``N`` ra
 no other effect. Samples before and after block b come from the neighbouring blocks as
 they are (zero for an invalid block).
 
+The taps and SHAPE of block b's set are read once, on the edge at which block b + B - 1
+is taken into the FFE, and travel with the block. This matters only while adaptation
+writes the working set.
+
 The hardware is a fixed NT-tap FIR over a window of LANES + NT - 1 samples selected from a
 buffer of NT - 1 samples before the block, the block and NT - 1 samples after it, stored
 oldest first. The window starts at offset M from the oldest sample. The FFE therefore

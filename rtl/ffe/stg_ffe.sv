@@ -1,0 +1,75 @@
+// Feed-forward equalizer over the trimmed block stream.
+module stg_ffe
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR
+) (
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    stg_blk_if.dst in_blk,
+    stg_set_if.stage sets,
+    stg_blk_if.src out_blk
+);
+
+  localparam int unsigned NT = ntaps(VARIANT);
+  localparam int unsigned WINDOW = LANES + NT - 1;
+  localparam int unsigned PIPE = ffe_pipe(VARIANT);
+
+  // WINDOW
+  logic [WINDOW-1:0][SAMPLE_W-1:0] window;
+  coef_t [NT-1:0] coef;
+  logic block_valid;
+  logic block_tag;
+
+  stg_ffe_window #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_window (
+      .clk_dsp(clk_dsp),
+      .rst_dsp_n(rst_dsp_n),
+      .in_blk(in_blk),
+      .sets(sets),
+      .window(window),
+      .coef(coef),
+      .block_valid(block_valid),
+      .block_tag(block_tag)
+  );
+
+  // LANES
+  // Lane k reads window samples k .. k + NT - 1, and tap j meets sample k + NT - 1 - j.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [NT-1:0][SAMPLE_W-1:0] samples;
+
+    for (genvar tap = 0; tap < NT; tap++) begin : g_tap
+      assign samples[tap] = window[lane+NT-1-tap];
+    end
+
+    stg_ffe_lane #(
+        .VARIANT(VARIANT)
+    ) u_lane (
+        .clk_dsp(clk_dsp),
+        .samples(samples),
+        .coef(coef),
+        .y(out_blk.data[lane])
+    );
+  end
+
+  // VALID AND TAG PIPELINE
+  logic [PIPE-1:0] valid_q;
+  logic [PIPE-1:0] tag_q;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      valid_q <= '0;
+      tag_q   <= '0;
+    end else begin
+      valid_q <= {valid_q[PIPE-2:0], block_valid};
+      tag_q   <= {tag_q[PIPE-2:0], block_tag};
+    end
+  end
+
+  assign out_blk.valid = valid_q[PIPE-1];
+  assign out_blk.tag   = tag_q[PIPE-1];
+
+endmodule

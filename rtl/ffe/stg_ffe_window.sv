@@ -1,0 +1,112 @@
+// FFE sample buffer, per-block window select and coefficient capture.
+module stg_ffe_window
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR,
+    localparam int unsigned NT = ntaps(VARIANT),
+    localparam int unsigned WINDOW = LANES + NT - 1
+) (
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    stg_blk_if.dst in_blk,
+    stg_set_if.stage sets,
+    output logic [WINDOW-1:0][SAMPLE_W-1:0] window,  // window[0] is the oldest sample
+    output coef_t [NT-1:0] coef,  // taps of the block in the window, j >= N cleared
+    output logic block_valid,
+    output logic block_tag
+);
+
+  localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
+  localparam int unsigned HISTORY = LANES * SPAN + NT - 1;  // stored samples
+  localparam int unsigned BUFFER = LANES + 2 * (NT - 1);
+  localparam int unsigned SELECT_W = $clog2(NT);
+  localparam int unsigned NTAPS_W = 5;  // ntaps field of shape_grp_t
+
+  // SAMPLE HISTORY
+  // The block that completes the window is read straight from the input, so only the
+  // HISTORY samples before it are stored.
+  logic [HISTORY-1:0][SAMPLE_W-1:0] history;
+  logic [HISTORY+LANES-1:0][SAMPLE_W-1:0] stream;
+  logic [BUFFER-1:0][SAMPLE_W-1:0] buffer;
+
+  assign stream = {in_blk.data, history};
+  assign buffer = stream[BUFFER-1:0];
+
+  always_ff @(posedge clk_dsp) begin
+    history <= stream[HISTORY+LANES-1:LANES];
+  end
+
+  // BLOCK VALID AND TAG
+  // Index d of the lines is the block that arrived d cycles ago, 0 being the input.
+  logic [2*SPAN:1] valid_q;
+  logic [  SPAN:1] tag_q;
+  logic [2*SPAN:0] valid_line;
+  logic [  SPAN:0] tag_line;
+
+  assign valid_line = {valid_q, in_blk.valid};
+  assign tag_line   = {tag_q, in_blk.tag};
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      valid_q <= '0;
+      tag_q   <= '0;
+    end else begin
+      valid_q <= valid_line[2*SPAN-1:0];
+      tag_q   <= tag_line[SPAN-1:0];
+    end
+  end
+
+  assign block_valid = &valid_line;
+  assign block_tag   = tag_line[SPAN];
+
+  // PER-BLOCK CAPTURE
+  // The block that enters the window on the next edge is at line SPAN - 1 now. Its
+  // select and masked taps are registered once and shared by every lane.
+  logic next_tag;
+  coef_t [NT-1:0] next_taps;
+  logic [SELECT_W-1:0] next_main;
+  logic [NTAPS_W-1:0] next_ntaps;
+  logic [SELECT_W-1:0] main_q;
+
+  assign next_tag = tag_line[SPAN-1];
+  assign next_taps = next_tag ? sets.set1.coef.ffe[NT-1:0] : sets.set0.coef.ffe[NT-1:0];
+  assign next_main = next_tag ? sets.set1.shape.main[SELECT_W-1:0]
+                              : sets.set0.shape.main[SELECT_W-1:0];
+  assign next_ntaps = next_tag ? sets.set1.shape.ntaps : sets.set0.shape.ntaps;
+
+  always_ff @(posedge clk_dsp) begin
+    main_q <= next_main;
+    for (int tap = 0; tap < NT; tap++) begin
+      coef[tap] <= (tap < int'(next_ntaps)) ? next_taps[tap] : '0;
+    end
+  end
+
+  // WINDOW SELECT
+  // Logarithmic shifter, largest step first. A main cursor past NT - 1 shifts in zeros.
+  for (genvar step = 0; step <= SELECT_W; step++) begin : g_shift
+    localparam int unsigned WIDTH = WINDOW + 2 ** (SELECT_W - step) - 1;
+    logic [WIDTH-1:0][SAMPLE_W-1:0] shifted;
+
+    if (step == 0) begin : g_source
+      for (genvar index = 0; index < WIDTH; index++) begin : g_index
+        if (index < BUFFER) begin : g_sample
+          assign shifted[index] = buffer[index];
+        end else begin : g_pad
+          assign shifted[index] = '0;
+        end
+      end
+    end else begin : g_stage
+      localparam int unsigned BIT = SELECT_W - step;
+      localparam int unsigned DISTANCE = 2 ** BIT;
+
+      for (genvar index = 0; index < WIDTH; index++) begin : g_index
+        assign shifted[index] = main_q[BIT] ? g_shift[step-1].shifted[index+DISTANCE]
+                                            : g_shift[step-1].shifted[index];
+      end
+    end
+  end
+
+  assign window = g_shift[SELECT_W].shifted;
+
+endmodule

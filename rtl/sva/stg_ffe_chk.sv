@@ -1,0 +1,131 @@
+// Assertions for the FFE: valid rule, tag latency and per-block window select.
+module stg_ffe_chk
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR,
+    localparam int unsigned NT = ntaps(VARIANT),
+    localparam int unsigned SELECT_W = $clog2(NT),
+    localparam int unsigned NTAPS_W = 5
+) (
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    input logic in_valid,
+    input logic in_tag,
+    input coef_t [NT-1:0] set0_taps,
+    input coef_t [NT-1:0] set1_taps,
+    input logic [NTAPS_W-1:0] set0_ntaps,
+    input logic [NTAPS_W-1:0] set1_ntaps,
+    input logic [SELECT_W-1:0] set0_main,
+    input logic [SELECT_W-1:0] set1_main,
+    input logic out_valid,
+    input logic out_tag,
+    input logic [SELECT_W-1:0] main,  // select used by the multiply stage
+    input coef_t [NT-1:0] coef  // taps used by the multiply stage
+);
+
+  localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
+  localparam int unsigned LATENCY = lat_ffe(VARIANT, LANES);
+  localparam int unsigned DEPTH = LATENCY + SPAN;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  typedef coef_t [NT-1:0] taps_t;
+
+  function automatic taps_t masked_taps(taps_t taps, logic [NTAPS_W-1:0] count);
+    taps_t masked;
+    for (int tap = 0; tap < NT; tap++) begin
+      masked[tap] = (tap < int'(count)) ? taps[tap] : '0;
+    end
+    return masked;
+  endfunction
+
+  // INPUT HISTORY
+  // Entry d holds the input sampled d edges ago.
+  logic [DEPTH:1] valid_hist;
+  logic [DEPTH:1] tag_hist;
+  logic [DEPTH:1][SELECT_W-1:0] main_hist;
+  logic [COUNT_W-1:0] clean_edges;  // edges since reset, saturating at DEPTH
+  taps_t taps0;
+  taps_t taps1;
+  taps_t taps0_q;
+  taps_t taps1_q;
+
+  assign taps0 = masked_taps(set0_taps, set0_ntaps);
+  assign taps1 = masked_taps(set1_taps, set1_ntaps);
+
+  always_ff @(posedge clk_dsp) begin
+    valid_hist <= {valid_hist[DEPTH-1:1], in_valid & rst_dsp_n};
+    tag_hist <= {tag_hist[DEPTH-1:1], in_tag};
+    main_hist <= {main_hist[DEPTH-1:1], in_tag ? set1_main : set0_main};
+    taps0_q <= taps0;
+    taps1_q <= taps1;
+    if (!rst_dsp_n) begin
+      clean_edges <= '0;
+    end else if (clean_edges < COUNT_W'(DEPTH)) begin
+      clean_edges <= clean_edges + 1'b1;
+    end
+  end
+
+  // WINDOW OF THE OUTPUT BLOCK
+  logic  window_valid;
+  logic  span_clean;
+  logic  entry_clean;
+  logic  sets_stable;
+  taps_t mult_taps;
+
+  assign window_valid = &valid_hist[LATENCY+SPAN:LATENCY-SPAN];
+  assign span_clean = clean_edges == COUNT_W'(DEPTH);
+  assign entry_clean = clean_edges > COUNT_W'(SPAN);
+  assign sets_stable = taps0_q == taps0 && taps1_q == taps1;
+  assign mult_taps = tag_hist[SPAN] ? taps1 : taps0;
+
+  // VALID RULE
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) out_valid |-> window_valid)
+  else $error("FFE block valid without its whole window valid");
+
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      span_clean |-> out_valid == window_valid)
+  else $error("FFE block valid differs from the valid rule");
+
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !$isunknown({out_valid, out_tag}))
+  else $error("FFE valid or tag unknown");
+
+  // TAG LATENCY
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      span_clean |-> out_tag == tag_hist[LATENCY])
+  else $error("FFE tag not carried with the fixed latency");
+
+  // WINDOW SELECT AND TAPS
+  // SHAPE of a set never changes while blocks tagged with it are in flight, so the select
+  // at the multiply must be the main cursor the block's set had when the block came in.
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      entry_clean |-> main == main_hist[SPAN])
+  else $error("FFE window select changed during the block's pass");
+
+  // The taps are captured one edge before the multiply, so they are only compared when
+  // neither set moved on that edge.
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      entry_clean && sets_stable |-> coef == mult_taps)
+  else $error("FFE taps not taken from the set named by the block's tag");
+
+endmodule
+
+bind stg_ffe stg_ffe_chk #(
+    .LANES  (LANES),
+    .VARIANT(VARIANT)
+) u_ffe_chk (
+    .clk_dsp(clk_dsp),
+    .rst_dsp_n(rst_dsp_n),
+    .in_valid(in_blk.valid),
+    .in_tag(in_blk.tag),
+    .set0_taps(sets.set0.coef.ffe[NT-1:0]),
+    .set1_taps(sets.set1.coef.ffe[NT-1:0]),
+    .set0_ntaps(sets.set0.shape.ntaps),
+    .set1_ntaps(sets.set1.shape.ntaps),
+    .set0_main(sets.set0.shape.main[$clog2(NT)-1:0]),
+    .set1_main(sets.set1.shape.main[$clog2(NT)-1:0]),
+    .out_valid(out_blk.valid),
+    .out_tag(out_blk.tag),
+    .main(u_window.main_q),
+    .coef(coef)
+);
