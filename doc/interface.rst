@@ -207,14 +207,14 @@ The configuration side may raise a request (commit, command, histogram read, eve
 only while it is ready: ``apb_rst_flag``, its synchronized ``apb_rst_seen``, the
 synchronized ``dsp_rst_flag`` and ``dsp_rst_seen`` are all 0. COMMIT_STATUS.ready shows
 this. The DSP side serves requests only while ``dsp_rst_flag`` and its synchronized
-``dsp_rst_seen`` are 0, and it arms each request receiver only after it has seen that
-request low while ready. Each side holds its requests and acknowledges low during its own
+``dsp_rst_seen`` are 0. Each request receiver arms after it has seen its request low since
+its own reset; the low may be seen while the side is not ready. Each side holds its requests and acknowledges low during its own
 reset.
 
 Every crossing that carries a request is a four-phase level handshake: request rises, the
 acknowledge rises, the request falls, the acknowledge falls. Data sent with a request is
-stable from the rise of the request to the fall of the acknowledge; data returned with an
-acknowledge is stable while the acknowledge is high.
+stable from the rise of the request until the sender sees the acknowledge; data returned
+with an acknowledge is stable while the acknowledge is high.
 
 No port accepts a transfer while the logic behind it is in reset: while ``rst_dsp_n`` is
 low no ADC block is taken in, and while ``presetn`` is low the APB slave ignores accesses
@@ -562,7 +562,8 @@ starts from zero.
 
 An update carries the tag of the blocks it was computed from. The commit controller writes
 it into the working set when the tag equals the working tag; otherwise it is dropped. An
-update on the cycle of a flip is dropped.
+update on the cycle of a flip is dropped. Feedback and level updates are saturated to 8
+bits when they are written.
 
 Commits
 -------
@@ -611,7 +612,8 @@ A software commit runs as follows.
    grants software commits in idle, tracking and fail, and never while one of its own
    commits is outstanding. A software commit that is still waiting for its flip when the
    sequencer leaves idle or tracking, enters fail, or leaves fail on a start command ends
-   as aborted. Until the sequencer is built, every commit is granted at once.
+   as aborted; ``sw_abort`` aborts every software commit still waiting for its grant or its
+flip. Until the sequencer is built, every commit is granted at once.
 4. After the grant, the DSP side copies the masked groups into the free set in one cycle
    and waits ``COPY_WAIT`` = 4 cycles, longer than the reset-flag synchronizer. An APB
    reset that overlapped the copy is seen within this wait and cancels the commit.
@@ -699,7 +701,8 @@ All registers are 32 bits at word-aligned byte addresses. Writes use ``pstrb``: 
 whose strobe is 0 keeps its value (for COMMIT, CMD and IRQ_STATUS it counts as zero).
 Reserved bits read 0 and ignore writes. PSLVERR is returned, with no effect, for an access
 to an unmapped address, a write to a read-only register, and the cases given with each
-register.
+register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follows
+``|(IRQ_STATUS & IRQ_ENABLE)`` one ``pclk`` cycle later.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -751,7 +754,8 @@ register.
      - CMD_STATUS
      - RO
      - 0x0
-     - [4:0] busy per command, [8] a snapshot has completed
+     - [4:0] busy per command, [8] a snapshot has completed (cleared when SNAPSHOT
+       starts)
    * - 0x020
      - SNAP_CDR
      - RO
@@ -803,7 +807,7 @@ register.
      - HIST_DATA
      - RO
      - 0x0
-     - [15:0] count, [31] read complete
+     - [15:0] count, [31] read complete (cleared by a HIST_ADDR write)
    * - 0x080 + 4s
      - SNAP_OFFSET[s]
      - RO
@@ -974,5 +978,6 @@ Observation points for testbenches
 ----------------------------------
 
 The core names two signals for testbenches: ``in_tag``, the tag of the block in the input
-register, and ``flip``, high for one cycle on the edge at which the tag flips. The
+register, and ``flip``, high in the one cycle that ends with the edge at which the tag
+flips. The
 reference model takes the flip edge from ``flip`` and checks everything else.
