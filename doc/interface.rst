@@ -400,7 +400,8 @@ block, or level index 0 when the previous FFE block was invalid. The unit also p
    e_k    = sat8(y_k - r(d_{k-1}, d_k))
    flag_k = (min over t of |y_k - th(d_{k-1}, t)|) < slicer_margin
 
-In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
+The slicer reads COEF when the block enters it; the clock recovery reads GEAR and CTRL at
+its third stage, with the detector sum. In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
 engine and the data path when the MLSE is off; ``flag_k`` is then the reliability flag.
 The hardware composes per-lane maps from the previous decision to the current one with a
 parallel prefix, so the only loop across cycles is one 4:1 select.
@@ -524,7 +525,8 @@ at half a UI. A slip is a jump across the edge between two consecutive valid blo
   drifts later, so ``f`` is too high);
 * early slip: previous ``> +T`` and this one ``< -T``.
 
-The previous valid value resets to 0. Slips are detected in both gears. The aid acts only
+The previous valid value resets to 0, and ``T`` comes from the set of the block being
+judged. Slips are detected in both gears. The aid acts only
 when ``faid_en`` is 1 (acquisition gear).
 
 Lock detector
@@ -540,8 +542,11 @@ and ``drift = |f - f_start|``:
 
 Lock (reset 0) rises at the end of ``lock_good + 1`` consecutive good windows and falls at
 the end of a bad window. The window counter advances once per cycle with ``pd_in`` at the
-loop filter input and resets to 0; lock changes on the edge after the window's last
-``pd_in``. The fall of lock is the loss-of-lock event. Requiring a window
+loop filter input and resets to 0. The window ends on the update where the count reaches
+at least ``2^lock_window - 1``, using that block's set, and is judged on the next cycle,
+so lock changes one edge later. ``drift`` is ``f`` after this window's last update minus
+``f`` after the previous window's last update. A window that is both good and bad counts
+as bad, and a window that is not good restarts the count of good windows. The fall of lock is the loss-of-lock event. Requiring a window
 free of slips keeps lock from being declared, or held, while the loop slips cycles with a
 near-zero mean.
 

@@ -1,0 +1,156 @@
+// Second-order loop filter with frequency aid, manual mode and phase code register.
+module stg_cdr_loop
+  import stg_pkg::*;
+(
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    input gear_grp_t gear,  // of the stage 3 block's set
+    input logic manual_mode,
+    input logic [PI_W-1:0] manual_code,
+    input logic signed [PD_W-1:0] pd_sum,
+    input logic late,
+    input logic early,
+    output logic [PI_W-1:0] pi_code,
+    output logic signed [FREQ_W-1:0] freq
+);
+
+  localparam int unsigned SCALED_W = PD_W + PHASE_FRAC;  // pd_in * 2^16
+  localparam int unsigned LIMIT_W = 8 + PMAX_SHIFT;
+  localparam int unsigned PROP_W = LIMIT_W + 1;
+  localparam int unsigned INT_W = FREQ_W + 2;
+  localparam int unsigned AID_W = 8 + FAID_SHIFT + 1;
+  localparam int unsigned FREQ_SUM_W = INT_W + 1;
+
+  localparam logic signed [INT_W-1:0] INT_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
+  localparam logic signed [INT_W-1:0] INT_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
+  localparam logic signed [FREQ_SUM_W-1:0] FREQ_HIGH = FREQ_SUM_W'(FREQ_MAX);
+  localparam logic signed [FREQ_SUM_W-1:0] FREQ_LOW = -FREQ_SUM_W'(FREQ_MAX);
+  localparam logic [THETA_W-1:0] CODE_STEP = THETA_W'(1) << PHASE_FRAC;
+
+  logic signed [SCALED_W-1:0] scaled;
+  logic signed [SCALED_W-1:0] scaled_p;
+  logic signed [SCALED_W-1:0] scaled_i;
+  logic signed [PROP_W-1:0] limit;
+  logic signed [PROP_W-1:0] proportional;
+  logic signed [INT_W-1:0] integral;
+  logic signed [AID_W-1:0] aid_step;
+  logic signed [AID_W-1:0] aid;
+
+  // Stage 3 registers
+  logic manual;
+  logic signed [PROP_W-1:0] proportional_3;
+  logic signed [INT_W-1:0] integral_3;
+  logic signed [AID_W-1:0] aid_3;
+  logic [PI_W-1:0] manual_code_3;
+
+  logic [THETA_W-1:0] theta;
+  logic [THETA_W-1:0] theta_auto;
+  logic [THETA_W-1:0] theta_manual;
+  logic [PI_W-1:0] distance;
+  logic signed [FREQ_SUM_W-1:0] freq_sum;
+  logic signed [FREQ_W-1:0] freq_auto;
+
+  // PROPORTIONAL AND INTEGRAL PATHS
+  assign scaled = {pd_sum, {PHASE_FRAC{1'b0}}};
+  assign scaled_p = scaled >>> gear.kp;
+  assign scaled_i = scaled >>> gear.ki;
+  assign limit = PROP_W'({gear.pmax, {PMAX_SHIFT{1'b0}}});
+
+  always_comb begin
+    if (scaled_p > SCALED_W'(limit)) begin
+      proportional = limit;
+    end else if (scaled_p < -SCALED_W'(limit)) begin
+      proportional = -limit;
+    end else begin
+      proportional = PROP_W'(scaled_p);
+    end
+  end
+
+  // An integral step beyond 22 bits clamps f in any case, so it is saturated here.
+  always_comb begin
+    if (scaled_i > SCALED_W'(INT_MAX)) begin
+      integral = INT_MAX;
+    end else if (scaled_i < SCALED_W'(INT_MIN)) begin
+      integral = INT_MIN;
+    end else begin
+      integral = INT_W'(scaled_i);
+    end
+  end
+
+  // FREQUENCY AID
+  assign aid_step = AID_W'({gear.faid_step, {FAID_SHIFT{1'b0}}});
+
+  always_comb begin
+    aid = '0;
+    if (gear.faid_en && late) begin
+      aid = -aid_step;
+    end else if (gear.faid_en && early) begin
+      aid = aid_step;
+    end
+  end
+
+  // STAGE 3
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      manual <= 1'b0;
+      manual_code_3 <= '0;
+      proportional_3 <= '0;
+      integral_3 <= '0;
+      aid_3 <= '0;
+    end else begin
+      manual <= manual_mode;
+      manual_code_3 <= manual_code;
+      proportional_3 <= proportional;
+      integral_3 <= integral;
+      aid_3 <= aid;
+    end
+  end
+
+  // PHASE AND FREQUENCY
+  assign theta_auto = theta + THETA_W'(freq) + THETA_W'(proportional_3);
+  assign distance   = manual_code_3 - theta[THETA_W-1-:PI_W];
+
+  always_comb begin
+    if (distance == '0) begin
+      theta_manual = theta;
+    end else if (distance[PI_W-1]) begin
+      theta_manual = theta - CODE_STEP;
+    end else begin
+      theta_manual = theta + CODE_STEP;
+    end
+  end
+
+  assign freq_sum = FREQ_SUM_W'(freq) + FREQ_SUM_W'(integral_3) + FREQ_SUM_W'(aid_3);
+
+  always_comb begin
+    if (freq_sum > FREQ_HIGH) begin
+      freq_auto = FREQ_W'(FREQ_HIGH);
+    end else if (freq_sum < FREQ_LOW) begin
+      freq_auto = FREQ_W'(FREQ_LOW);
+    end else begin
+      freq_auto = FREQ_W'(freq_sum);
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      theta <= '0;
+      freq  <= '0;
+    end else if (manual) begin
+      theta <= theta_manual;
+    end else begin
+      theta <= theta_auto;
+      freq  <= freq_auto;
+    end
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      pi_code <= '0;
+    end else begin
+      pi_code <= theta[THETA_W-1-:PI_W];
+    end
+  end
+
+endmodule

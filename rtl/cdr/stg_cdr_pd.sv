@@ -1,0 +1,110 @@
+// Decision-directed phase detector with a two-stage registered adder tree.
+module stg_cdr_pd
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160
+) (
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    stg_dec_if.dst in_dec,
+    output logic sum_valid,
+    output logic sum_tag,
+    output logic signed [PD_W-1:0] pd_sum  // stage 3 input, 0 for an invalid block
+);
+
+  localparam int unsigned TERM_W = ERR_W + 3;  // |pd_k| <= 2 * 3 * 128
+  localparam int unsigned GROUP = 16;  // lanes per first-stage sum
+  localparam int unsigned FAN = 4;  // first-stage sums per second-stage sum
+  localparam int unsigned GROUP_COUNT = LANES / GROUP;
+  localparam int unsigned SECTION_COUNT = (GROUP_COUNT + FAN - 1) / FAN;
+  localparam int unsigned GROUP_W = TERM_W + $clog2(GROUP);
+  localparam int unsigned SECTION_W = GROUP_W + $clog2(FAN);
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [GROUP_W-1:0] group_t;
+  typedef logic signed [SECTION_W-1:0] section_t;
+
+  term_t [LANES-1:0] term;
+  group_t [GROUP_COUNT-1:0] group_sum;
+  section_t [SECTION_COUNT-1:0] section_sum;
+  logic signed [PD_W-1:0] total;
+
+  logic valid_1;
+  logic tag_1;
+  group_t [GROUP_COUNT-1:0] group_sum_1;
+  logic valid_2;
+  logic tag_2;
+  section_t [SECTION_COUNT-1:0] section_sum_2;
+
+  // DETECTOR TERMS
+  always_comb begin
+    term[0] = '0;
+    for (int k = 1; k < LANES; k++) begin
+      term[k] = term_t'(in_dec.err[k]) * term_t'(sym_value(in_dec.sym[k-1])) -
+          term_t'(in_dec.err[k-1]) * term_t'(sym_value(in_dec.sym[k]));
+    end
+  end
+
+  // STAGE 1
+  always_comb begin
+    for (int g = 0; g < GROUP_COUNT; g++) begin
+      group_sum[g] = '0;
+      for (int k = 0; k < GROUP; k++) begin
+        group_sum[g] = group_sum[g] + group_t'(term[g*GROUP+k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      valid_1 <= 1'b0;
+      tag_1   <= 1'b0;
+    end else begin
+      valid_1 <= in_dec.valid;
+      tag_1   <= in_dec.tag;
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    group_sum_1 <= group_sum;
+  end
+
+  // STAGE 2
+  always_comb begin
+    for (int s = 0; s < SECTION_COUNT; s++) begin
+      section_sum[s] = '0;
+      for (int g = s * FAN; g < (s + 1) * FAN; g++) begin
+        if (g < GROUP_COUNT) begin
+          section_sum[s] = section_sum[s] + section_t'(group_sum_1[g]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      valid_2 <= 1'b0;
+      tag_2   <= 1'b0;
+    end else begin
+      valid_2 <= valid_1;
+      tag_2   <= tag_1;
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    section_sum_2 <= section_sum;
+  end
+
+  // STAGE 3 SUM
+  always_comb begin
+    total = '0;
+    for (int s = 0; s < SECTION_COUNT; s++) begin
+      total = total + PD_W'(section_sum_2[s]);
+    end
+  end
+
+  assign sum_valid = valid_2;
+  assign sum_tag = tag_2;
+  assign pd_sum = valid_2 ? total : '0;
+
+endmodule

@@ -1,0 +1,156 @@
+// Assertions of the clock recovery: detector latency, loop recurrence and code step bounds.
+module stg_cdr_chk
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160
+) (
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    input logic in_valid,
+    input logic in_tag,
+    input sym_t [LANES-1:0] in_sym,
+    input err_t [LANES-1:0] in_err,
+    input set_t set0,
+    input set_t set1,
+    input logic sum_valid,
+    input logic sum_tag,
+    input logic signed [PD_W-1:0] pd_sum,
+    input logic [THETA_W-1:0] theta,
+    input logic manual,
+    input logic signed [FREQ_W-1:0] freq,
+    input logic [PI_W-1:0] pi_code,
+    input logic slip_late,
+    input logic slip_early
+);
+
+  localparam int unsigned SUM_DELAY = LAT_PD - 1;  // in_dec to the stage 3 input
+  localparam int unsigned STEP_PMAX = 16;  // largest pmax covered by the step bound
+  localparam longint THETA_MOD = longint'(1) << THETA_W;
+
+  function automatic longint detector(sym_t [LANES-1:0] sym, err_t [LANES-1:0] err);
+    longint sum;
+    sum = 0;
+    for (int k = 1; k < LANES; k++) begin
+      sum += longint'(err[k]) * longint'(sym_value(sym[k-1])) -
+          longint'(err[k-1]) * longint'(sym_value(sym[k]));
+    end
+    return sum;
+  endfunction
+
+  function automatic longint proportional(longint pd, gear_grp_t gear);
+    longint scaled;
+    longint limit;
+    scaled = (pd * 65536) >>> gear.kp;
+    limit  = longint'(gear.pmax) <<< PMAX_SHIFT;
+    return (scaled > limit) ? limit : ((scaled < -limit) ? -limit : scaled);
+  endfunction
+
+  // Signed difference of two phase codes, modulo 128
+  function automatic int code_offset(logic [PI_W-1:0] to_code, logic [PI_W-1:0] from_code);
+    logic [PI_W-1:0] difference;
+    difference = to_code - from_code;
+    return int'(signed'(difference));
+  endfunction
+
+  // HISTORY
+  logic [SUM_DELAY:1] valid_history;
+  logic [SUM_DELAY:1] tag_history;
+  longint pd_history[SUM_DELAY];
+  gear_grp_t gear;
+  longint proportional_q;  // p of the block in the loop stage
+  logic step_bounded_q;
+  logic [THETA_W-1:0] theta_expected_q;  // theta + f + p of the last update
+  logic [PI_W-1:0] freq_code_q;  // floor(theta + f) of the last update
+  logic [PI_W-1:0] code_q;
+  int settled;
+  int step_offset;  // code step beyond the frequency path's own step
+  int manual_offset;
+
+  assign gear = sum_tag ? set1.gear : set0.gear;
+
+  always_ff @(posedge clk_dsp) begin
+    valid_history <= {valid_history[SUM_DELAY-1:1], in_valid};
+    tag_history   <= {tag_history[SUM_DELAY-1:1], in_tag};
+    pd_history[0] <= in_valid ? detector(in_sym, in_err) : 0;
+    for (int i = 1; i < SUM_DELAY; i++) begin
+      pd_history[i] <= pd_history[i-1];
+    end
+    proportional_q <= proportional(longint'(pd_sum), gear);
+    step_bounded_q <= gear.pmax <= 8'(STEP_PMAX);
+    theta_expected_q <= THETA_W'(longint'(theta) + longint'(freq) + proportional_q + THETA_MOD);
+    freq_code_q <= PI_W'((longint'(theta) + longint'(freq) + THETA_MOD) >> PHASE_FRAC);
+    code_q <= theta[THETA_W-1-:PI_W];
+    if (!rst_dsp_n) begin
+      settled <= 0;
+    end else if (settled < LAT_PD + LAT_LOOP + 1) begin
+      settled <= settled + 1;
+    end
+  end
+
+  assign step_offset   = code_offset(theta[THETA_W-1-:PI_W], freq_code_q);
+  assign manual_offset = code_offset(theta[THETA_W-1-:PI_W], code_q);
+
+  // DETECTOR LATENCY
+  a_sum_valid :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > SUM_DELAY) |-> sum_valid == valid_history[SUM_DELAY]);
+
+  a_sum_tag :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > SUM_DELAY) |-> sum_tag == tag_history[SUM_DELAY]);
+
+  a_detector :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > SUM_DELAY) |-> longint'(pd_sum) == pd_history[SUM_DELAY-1]);
+
+  // LOOP FILTER
+  a_freq_range :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (freq <= FREQ_W'(FREQ_MAX)) && (freq >= -FREQ_W'(FREQ_MAX)));
+
+  a_phase_recurrence :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > LAT_PD) && !manual |=> theta == theta_expected_q);
+
+  a_step_bound :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > LAT_PD) && !manual && step_bounded_q |=>
+    (step_offset >= -1) && (step_offset <= 1));
+
+  a_manual_step :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    manual |=> (manual_offset >= -1) && (manual_offset <= 1));
+
+  a_manual_freq_hold :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) manual |=> freq == $past(freq));
+
+  a_code_register :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) (settled > 0) |-> pi_code == code_q);
+
+  // SLIPS
+  a_slip_exclusive :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !(slip_late && slip_early));
+
+endmodule
+
+bind stg_cdr stg_cdr_chk #(
+    .LANES(LANES)
+) u_stg_cdr_chk (
+    .clk_dsp(clk_dsp),
+    .rst_dsp_n(rst_dsp_n),
+    .in_valid(in_dec.valid),
+    .in_tag(in_dec.tag),
+    .in_sym(in_dec.sym),
+    .in_err(in_dec.err),
+    .set0(sets.set0),
+    .set1(sets.set1),
+    .sum_valid(sum_valid),
+    .sum_tag(sum_tag),
+    .pd_sum(pd_sum),
+    .theta(u_loop.theta),
+    .manual(u_loop.manual),
+    .freq(freq),
+    .pi_code(pi_code),
+    .slip_late(slip_late),
+    .slip_early(slip_early)
+);
