@@ -16,7 +16,7 @@ VFLAGS := --binary --timing --assert -j 2 -O2 --x-assign unique --x-initial uniq
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE \
 	--error-limit 20
 
-.PHONY: all lint elab test test-ctl test-mlse test-ffe test-top mutants clean
+.PHONY: all lint elab test test-ctl test-mlse test-ffe test-top mutants timing clean
 
 all: lint elab test
 
@@ -64,3 +64,7 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# UNIT SYNTHESIS AND TIMING (outside CI)
+timing:
+	BUILD=$(BUILD) syn/unit_timing.sh

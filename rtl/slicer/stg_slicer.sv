@@ -49,9 +49,10 @@ module stg_slicer
   err_t [LANES-1:0][STATES-1:0] error_2;
   logic [LANES-1:0][STATES-1:0] flag_2;
 
-  // Decision carry
+  // Decision carry, one copy per 16 lanes
+  localparam int unsigned CARRY_COPIES = LANES / 16;
   logic previous_valid;  // FFE block before the one in stage 2 was valid
-  sym_t carry;
+  (* keep *) sym_t [CARRY_COPIES-1:0] carry;
 
   // STAGE 1
   assign level = in_blk.tag ? sets.set1.coef.level : sets.set0.coef.level;
@@ -157,17 +158,20 @@ module stg_slicer
       out_dec.tag <= 1'b0;
     end else begin
       previous_valid <= valid_2;
-      carry <= valid_2 ? decision_2[LANES-1][carry] : '0;
+      // The copies keep the fanout of each carry register to 16 lanes
+      for (int copy = 0; copy < CARRY_COPIES; copy++) begin
+        carry[copy] <= valid_2 ? decision_2[LANES-1][carry[CARRY_COPIES-1]] : '0;
+      end
       out_dec.valid <= valid_2 && previous_valid;
-      out_dec.tag <= tag_2;
+      out_dec.tag   <= tag_2;
     end
   end
 
   always_ff @(posedge clk_dsp) begin
     for (int k = 0; k < LANES; k++) begin
-      out_dec.sym[k]  <= decision_2[k][carry];
-      out_dec.err[k]  <= error_2[k][carry];
-      out_dec.flag[k] <= flag_2[k][carry];
+      out_dec.sym[k]  <= decision_2[k][carry[k/16]];
+      out_dec.err[k]  <= error_2[k][carry[k/16]];
+      out_dec.flag[k] <= flag_2[k][carry[k/16]];
     end
   end
 
