@@ -8,8 +8,7 @@ export TMPDIR := /tmp
 VARIANTS := lr sr
 RTL_LR := rtl/stg_pam4rx_lr.f
 RTL_SR := rtl/stg_pam4rx_sr.f
-SVA := rtl/sva.f
-RTL_FILES := $(shell cat $(RTL_LR) $(RTL_SR) $(SVA) | sort -u)
+RTL_FILES := $(shell cat $(RTL_LR) $(RTL_SR) rtl/sva_lr.f | sort -u)
 DV_FILES := $(wildcard dv/tb/*.sv dv/ref/*.sv dv/unit/*/*.sv dv/top/*.sv)
 
 VFLAGS := --binary --timing --assert -j 2 -O2 --x-assign unique --x-initial unique \
@@ -27,9 +26,9 @@ $(BUILD)/lint/%.ok: $(RTL_FILES) rtl/lint.vlt
 	@mkdir -p $(@D)
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/stg_pam4rx_$*.f --top-module stg_pam4rx_$*
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/stg_pam4rx_$*.f --top-module stg_pam4rx_$* -GLANES=16
-	$(VERILATOR) --lint-only rtl/lint.vlt -f rtl/stg_pam4rx_$*.f -f $(SVA) --top-module stg_pam4rx_$*
+	$(VERILATOR) --lint-only rtl/lint.vlt -f rtl/stg_pam4rx_$*.f -f rtl/sva_$*.f --top-module stg_pam4rx_$*
 	$(SLANG) -q --top stg_pam4rx_$* -f rtl/stg_pam4rx_$*.f
-	$(SLANG) -q --top stg_pam4rx_$* -f rtl/stg_pam4rx_$*.f -f $(SVA)
+	$(SLANG) -q --top stg_pam4rx_$* -f rtl/stg_pam4rx_$*.f -f rtl/sva_$*.f
 	@touch $@
 
 # ELABORATION

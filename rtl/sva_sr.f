@@ -1,0 +1,7 @@
+rtl/sva/stg_apb_regs_chk.sv
+rtl/sva/stg_cdr_chk.sv
+rtl/sva/stg_commit_ctrl_chk.sv
+rtl/sva/stg_decode_chk.sv
+rtl/sva/stg_ffe_chk.sv
+rtl/sva/stg_slicer_chk.sv
+rtl/sva/stg_trim_chk.sv

@@ -1,0 +1,293 @@
+// Receive DSP core shared by both variants.
+module stg_pam4rx_core
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR
+) (
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    input logic pclk,
+    input logic presetn,
+
+    // APB4
+    input  logic [ADDR_W-1:0] paddr,
+    input  logic              psel,
+    input  logic              penable,
+    input  logic              pwrite,
+    input  logic [      31:0] pwdata,
+    input  logic [       3:0] pstrb,
+    input  logic [       2:0] pprot,
+    output logic [      31:0] prdata,
+    output logic              pready,
+    output logic              pslverr,
+    output logic              irq,
+
+    // ADC and analog front end
+    input  logic [LANES*ADC_W-1:0] adc_data,
+    input  logic [            4:0] adc_slice,
+    input  logic                   adc_valid,
+    output logic [       PI_W-1:0] pi_code,
+    output logic [      VGA_W-1:0] vga_code,
+    output logic [     CTLE_W-1:0] ctle_code,
+
+    // PCS
+    output logic [2*LANES-1:0] rx_data,
+    output logic               rx_valid,
+    output logic [  LANES-1:0] rx_reliability
+);
+
+  stg_cdc_if cdc ();
+  stg_set_if sets ();
+  stg_seq_if seq ();
+  stg_upd_if upd ();
+
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(ADC_W)
+  ) in_blk ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(SAMPLE_W)
+  ) trim_blk ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(Y_W)
+  ) ffe_blk ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(SYM_W + 1)
+  ) mlse_blk ();
+  stg_dec_if #(.LANES(LANES)) slc_dec ();
+
+  logic                                     in_tag;  // testbench observation point
+  logic                                     flip;  // testbench observation point
+  logic [ 4:0]                              in_slice;
+  logic [CMDS-1:0]                          cmd_pulse;
+  status_t                                  status;
+  logic [DSP_EVENTS-1:0]                    event_pulse;
+  logic                                     hist_rd_req;
+  logic [ 8:0]                              hist_rd_addr;
+  logic                                     hist_rd_valid;
+  logic [15:0]                              hist_rd_data;
+  logic                                     signal_detect;
+  logic                                     signal_detect_q;
+  logic                                     lock;
+  logic                                     lock_q;
+  logic signed [FREQ_W-1:0]                 freq;
+  logic                                     slip_late;
+  logic                                     slip_early;
+  logic [SLICES-1:0][OFS_W-1:0]             offset;
+  logic [15:0]                              flip_count;
+  logic [CTLE_W-1:0]                        work_ctle_code;
+  logic                                     work_faid_en;
+
+  // CONFIGURATION PLANE
+  stg_apb_regs #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_regs (
+      .pclk   (pclk),
+      .presetn(presetn),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .irq    (irq),
+      .cdc    (cdc.apb)
+  );
+
+  stg_commit_ctrl #(
+      .VARIANT(VARIANT)
+  ) u_commit (
+      .clk_dsp      (clk_dsp),
+      .rst_dsp_n    (rst_dsp_n),
+      .cdc          (cdc.dsp),
+      .sets         (sets.ctrl),
+      .seq          (seq.ctrl),
+      .upd          (upd.ctrl),
+      .flip         (flip),
+      .cmd_pulse    (cmd_pulse),
+      .status       (status),
+      .event_pulse  (event_pulse),
+      .hist_rd_req  (hist_rd_req),
+      .hist_rd_addr (hist_rd_addr),
+      .hist_rd_valid(hist_rd_valid),
+      .hist_rd_data (hist_rd_data)
+  );
+
+  // Sequencer in idle: grant at once, no commits of its own
+  assign seq.sw_grant    = 1'b1;
+  assign seq.sw_abort    = 1'b0;
+  assign seq.seq_req     = 1'b0;
+  assign seq.seq_mask    = '0;
+  assign seq.seq_gear    = '0;
+  assign seq.seq_mlse_en = 1'b0;
+
+  // No adaptation engine yet
+  assign upd.valid       = 1'b0;
+  assign upd.tag         = 1'b0;
+  assign upd.sel         = '0;
+  assign upd.value       = '0;
+
+  // No histogram RAM yet: every read returns zero
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      hist_rd_valid <= 1'b0;
+    end else begin
+      hist_rd_valid <= hist_rd_req;
+    end
+  end
+  assign hist_rd_data = '0;
+
+  // INPUT REGISTER
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      in_blk.valid <= 1'b0;
+      in_blk.tag   <= 1'b0;
+      in_blk.data  <= '0;
+      in_slice     <= '0;
+    end else begin
+      in_blk.valid <= adc_valid;
+      in_blk.tag   <= sets.work_tag;
+      in_blk.data  <= adc_valid ? adc_data : '0;
+      in_slice     <= adc_slice;
+    end
+  end
+  assign in_tag = in_blk.tag;
+
+  // DATAPATH
+  stg_trim #(
+      .LANES(LANES)
+  ) u_trim (
+      .clk_dsp      (clk_dsp),
+      .rst_dsp_n    (rst_dsp_n),
+      .in_blk       (in_blk.dst),
+      .in_slice     (in_slice),
+      .sets         (sets.stage),
+      .out_blk      (trim_blk.src),
+      .vga_code     (vga_code),
+      .signal_detect(signal_detect),
+      .offset       (offset)
+  );
+
+  stg_ffe #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_ffe (
+      .clk_dsp  (clk_dsp),
+      .rst_dsp_n(rst_dsp_n),
+      .in_blk   (trim_blk.dst),
+      .sets     (sets.stage),
+      .out_blk  (ffe_blk.src)
+  );
+
+  stg_slicer #(
+      .LANES(LANES)
+  ) u_slicer (
+      .clk_dsp  (clk_dsp),
+      .rst_dsp_n(rst_dsp_n),
+      .in_blk   (ffe_blk.dst),
+      .sets     (sets.stage),
+      .out_dec  (slc_dec.src)
+  );
+
+  stg_cdr #(
+      .LANES(LANES)
+  ) u_cdr (
+      .clk_dsp   (clk_dsp),
+      .rst_dsp_n (rst_dsp_n),
+      .in_dec    (slc_dec.dst),
+      .sets      (sets.stage),
+      .pi_code   (pi_code),
+      .lock      (lock),
+      .freq      (freq),
+      .slip_late (slip_late),
+      .slip_early(slip_early)
+  );
+
+  if (VARIANT == VARIANT_LR) begin : g_mlse
+    stg_mlse #(
+        .LANES(LANES)
+    ) u_mlse (
+        .clk_dsp  (clk_dsp),
+        .rst_dsp_n(rst_dsp_n),
+        .in_blk   (ffe_blk.dst),
+        .sets     (sets.stage),
+        .out_blk  (mlse_blk.src)
+    );
+  end else begin : g_no_mlse
+    assign mlse_blk.valid = 1'b0;
+    assign mlse_blk.tag   = 1'b0;
+    assign mlse_blk.data  = '0;
+  end
+
+  stg_decode #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_decode (
+      .clk_dsp       (clk_dsp),
+      .rst_dsp_n     (rst_dsp_n),
+      .slc_dec       (slc_dec.dst),
+      .mlse_blk      (mlse_blk.dst),
+      .sets          (sets.stage),
+      .rx_data       (rx_data),
+      .rx_valid      (rx_valid),
+      .rx_reliability(rx_reliability)
+  );
+
+  // Commands, slips and the histogram address have no consumer until the sequencer and monitors exist
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    cmd_pulse, slip_late, slip_early, hist_rd_addr, in_tag, seq.sw_pending, seq.seq_done, seq.flip
+  };
+
+  // ANALOG CONTROL
+  assign work_ctle_code = sets.work_tag ? sets.set1.ctrl.ctle_code : sets.set0.ctrl.ctle_code;
+  assign work_faid_en   = sets.work_tag ? sets.set1.gear.faid_en : sets.set0.gear.faid_en;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      ctle_code <= ctrl_default(VARIANT).ctle_code;
+    end else begin
+      ctle_code <= work_ctle_code;
+    end
+  end
+
+  // STATUS AND EVENTS
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      flip_count      <= '0;
+      signal_detect_q <= 1'b0;
+      lock_q          <= 1'b0;
+    end else begin
+      flip_count      <= flip_count + 16'(flip);
+      signal_detect_q <= signal_detect;
+      lock_q          <= lock;
+    end
+  end
+
+  always_comb begin
+    event_pulse                      = '0;
+    event_pulse[EV_LOS-1]            = signal_detect_q & ~signal_detect;
+    event_pulse[EV_LOL-1]            = lock_q & ~lock;
+
+    status                           = '0;
+    status.pi_code                   = pi_code;
+    status.freq                      = freq;
+    status.lock                      = lock;
+    status.gear_trk                  = ~work_faid_en;
+    status.vga_code                  = vga_code;
+    status.signal_detect             = signal_detect;
+    status.work_tag                  = sets.work_tag;
+    status.flip_count                = flip_count;
+    status.offset                    = offset;
+  end
+
+endmodule
