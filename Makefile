@@ -36,7 +36,7 @@ elab: $(foreach v,$(VARIANTS),$(BUILD)/elab/$(v).ok)
 
 $(BUILD)/elab/%.ok: $(RTL_FILES) syn/elab.tcl
 	@mkdir -p $(@D)
-	VARIANT=$* FILELIST=rtl/stg_pam4rx_$*.f LANES=32 $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+	VARIANT=$* FILELIST=rtl/stg_pam4rx_$*.f LANES=160 $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 	@touch $@
 
 include dv/builds.mk
