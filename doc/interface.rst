@@ -435,8 +435,9 @@ The decisions of the core follow one minimum-cost path through the window:
    d_{c0} = argmin over t of S_{c0}(t)
    d_n    = argmin over t of bm_n(d_{n-1}, t) + B_n(t)                 n = c0+1 .. c0+15
 
-An argmin takes the lowest level index among equal values. The decided sequence is
-therefore a minimum-cost path of the window even when metrics tie, and a forward Viterbi
+An argmin takes the lowest level index among equal values. The decided sequence of a core
+is therefore a minimum-cost path of its window even when metrics tie (sub-blocks decide
+independently, so two tied paths can still mix across a core boundary), and a forward Viterbi
 over the same window traced back from the best final state gives the same decisions except
 where two minimum-cost paths exist. The reliability flag of core symbol n is set when the
 second-smallest ``S_n(t)`` exceeds the smallest by less than ``mlse_rel_thr`` (equal
@@ -624,8 +625,9 @@ flip. Until the sequencer is built, every commit is granted at once.
    reset that overlapped the copy is seen within this wait and cancels the commit.
 5. On the next epoch boundary the flip happens on one edge: the unmasked groups are copied
    from the working set into the new set, the new set becomes the working set, and the
-   input tag flips. The epoch counter is a 16-bit counter that runs from the DSP reset; an
-   epoch boundary is an edge at which its low ``E`` bits become zero, ``E =
+   input tag flips. The epoch counter is a 16-bit counter that is 0 during the DSP reset and
+   counts every edge after it; an epoch boundary is an edge at which its low ``E`` bits
+   become zero, ``E =
    max(4, epoch_log2)`` of the working set (default 8, 256 cycles).
 6. The DSP side then drains for ``DRAIN_CYCLES`` = 32 cycles, longer than the deepest
    pipeline, after which the old set is free. It raises the acknowledge with result DONE.

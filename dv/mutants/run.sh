@@ -3,38 +3,39 @@
 set -u
 build=${BUILD:-build}
 table=dv/mutants/mutants.tsv
-units="$*"
-root=$(pwd)
+units=" $* "
 mkdir -p "$build/mutants"
 report="$build/mutants/report.txt"
 : >"$report"
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit location class old new test; do
-  case " $units " in *" $unit "*) ;; *) continue ;; esac
-  copy="$build/mutants/$id"
+run_row() {
+  local id=$1 unit=$2 location=$3 old=$4 new=$5 test=$6
+  local copy="$MUTANT_BUILD/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 tar -cf - | tar -xf - -C "$copy"
-  file=${location%:*}
-  line=${location##*:}
-  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
-    echo "$id $unit LINE-GONE" | tee -a "$report"
-    continue
+  if ! python3 dv/mutants/apply.py "$copy/${location%:*}" "${location##*:}" "$old" "$new"; then
+    echo "$id $unit LINE-GONE"
+    return
   fi
   if ! make -C "$copy" BUILD=build "build-$test" >"$copy/build.log" 2>&1; then
-    echo "$id $unit BUILD-ERROR" | tee -a "$report"
-    continue
-  fi
-  if make -C "$copy" BUILD=build "$test" >"$copy/test.log" 2>&1; then
-    echo "$id $unit SURVIVED" | tee -a "$report"
+    echo "$id $unit BUILD-ERROR"
+  elif make -C "$copy" BUILD=build JOBS=2 "$test" >"$copy/test.log" 2>&1; then
+    echo "$id $unit SURVIVED"
   else
-    echo "$id $unit KILLED" | tee -a "$report"
+    echo "$id $unit KILLED"
   fi
-  rm -rf "$copy/build/obj" 2>/dev/null
-done
+  rm -rf "$copy/build"
+}
+export -f run_row
+export MUTANT_BUILD=$build/mutants
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit location class old new test; do
+  case "$units" in *" $unit "*) printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$location" "$old" "$new" "$test" ;; esac
+done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_row "$@"' _ | tee "$report"
 
 killed=$(grep -c KILLED "$report")
 survived=$(grep -c SURVIVED "$report")
 errors=$(grep -c -e BUILD-ERROR -e LINE-GONE "$report")
 echo "mutants: $killed killed, $survived survived, $errors not run"
-[ "$survived" -eq 0 ] && [ "$errors" -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]

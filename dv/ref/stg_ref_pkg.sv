@@ -1,0 +1,1295 @@
+// Bit-true transaction-level reference model of the receive DSP.
+package stg_ref_pkg;
+  import stg_pkg::*;
+
+  localparam int unsigned LEVELS = 4;
+  localparam int unsigned THRESHOLDS = LEVELS - 1;
+  localparam int unsigned TRIM_SHIFT = GAIN_FRAC + OFS_FRAC;
+  localparam int unsigned OFS_SHIFT = OFS_ACC_FRAC - OFS_FRAC;
+  localparam int unsigned MLSE_WINDOW = 3 * SUB_BLOCK;
+  localparam int unsigned BM_MAX = (1 << BM_W) - 1;
+  localparam int unsigned AGC_LANES = 16;
+  localparam int unsigned AGC_MEAN_SHIFT = 4;
+  localparam int unsigned AGC_MEAN_MAX = 255;
+  localparam int unsigned VGA_RESET = 32;
+  localparam int unsigned VGA_MAX = (1 << VGA_W) - 1;
+  localparam int unsigned LOOP_GAIN_ONE = 16;  // sh(x, K) = x * 2^(16 - K)
+  localparam int unsigned SLIPS_MAX = 255;
+  localparam int unsigned EPOCH_MIN = 4;
+  localparam int HISTORY = 64;  // blocks kept by the top model
+
+  // ARITHMETIC
+
+  function automatic longint sat_signed(longint value, int unsigned bits);
+    longint high;
+    longint low;
+    high = (longint'(1) <<< (bits - 1)) - 1;
+    low  = -(longint'(1) <<< (bits - 1));
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  function automatic longint abs_value(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Nominal symbol value a(d)
+  function automatic int symbol_value(int level);
+    return 2 * level - 3;
+  endfunction
+
+  // TRIM
+
+  function automatic int trim_sample(int adc, int gain, int offset);
+    longint diff;
+    longint product;
+    diff = (longint'(adc) <<< OFS_FRAC) - offset;
+    product = diff * gain;
+    return int'(sat_signed(
+        (product + (longint'(1) <<< (TRIM_SHIFT - 1))) >>> TRIM_SHIFT, SAMPLE_W
+    ));
+  endfunction
+
+  function automatic int block_slice(int first_slice, int lane);
+    return (first_slice + lane) % SLICES;
+  endfunction
+
+  // offset[s] is the applied offset of slice s in 1/16 LSB
+  function automatic void trim_block(input int adc[], input int first_slice, input ctrl_grp_t ctrl,
+                                     input int offset[SLICES], output int trimmed[]);
+    trimmed = new[adc.size()];
+    for (int lane = 0; lane < adc.size(); lane++) begin
+      int slice;
+      slice = block_slice(first_slice, lane);
+      trimmed[lane] = trim_sample(adc[lane], int'(ctrl.trim_gain[slice]), offset[slice]);
+    end
+  endfunction
+
+  function automatic int applied_offset(longint accumulator);
+    return int'(accumulator >>> OFS_SHIFT);
+  endfunction
+
+  // One tracking step of the offset accumulators from one trimmed block
+  function automatic void offset_update(inout longint accumulator[SLICES], input int trimmed[],
+                                        input int first_slice, input bit valid,
+                                        input ctrl_grp_t ctrl);
+    longint sum[SLICES];
+    bit seen[SLICES];
+    if (!valid || !ctrl.ofs_track_en) return;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      sum[slice]  = 0;
+      seen[slice] = 1'b0;
+    end
+    for (int lane = 0; lane < trimmed.size(); lane++) begin
+      int slice;
+      slice = block_slice(first_slice, lane);
+      sum[slice] += trimmed[lane];
+      seen[slice] = 1'b1;
+    end
+    for (int slice = 0; slice < SLICES; slice++) begin
+      if (seen[slice]) begin
+        accumulator[slice] = sat_signed(
+            accumulator[slice] + (sum[slice] <<< (OFS_ACC_FRAC - int'(ctrl.ofs_mu))), OFS_ACC_W);
+      end
+    end
+  endfunction
+
+  // AGC AND SIGNAL DETECT
+
+  typedef struct packed {
+    logic [15:0] count;
+    logic [31:0] total;
+    logic [VGA_W-1:0] vga_code;
+    logic signal_detect;
+  } agc_state_t;
+
+  function automatic agc_state_t agc_reset();
+    agc_state_t state;
+    state.count = '0;
+    state.total = '0;
+    state.vga_code = VGA_W'(VGA_RESET);
+    state.signal_detect = 1'b0;
+    return state;
+  endfunction
+
+  function automatic int agc_measure(int trimmed[], bit valid);
+    int measure;
+    measure = 0;
+    if (!valid) return 0;
+    for (int lane = 0; lane < AGC_LANES; lane++) measure += int'(abs_value(trimmed[lane]));
+    return measure;
+  endfunction
+
+  // One cycle of the window counter with the block at the trim output
+  function automatic agc_state_t agc_step(agc_state_t state, int measure, ctrl_grp_t ctrl);
+    agc_state_t next;
+    longint total;
+    longint mean;
+    int high;
+    int low;
+    next  = state;
+    total = longint'(state.total) + measure;
+    if (longint'(state.count) < (longint'(1) <<< ctrl.agc_window) - 1) begin
+      next.count = state.count + 1;
+      next.total = 32'(total);
+      return next;
+    end
+
+    // End of window
+    next.count = '0;
+    next.total = '0;
+    mean = total >>> (int'(ctrl.agc_window) + AGC_MEAN_SHIFT);
+    if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
+    high = int'(ctrl.agc_target) + int'(ctrl.agc_deadband);
+    low  = int'(ctrl.agc_target) - int'(ctrl.agc_deadband);
+    if (ctrl.agc_en) begin
+      if (mean > high && state.vga_code != 0) next.vga_code = state.vga_code - 1;
+      else if (mean < low && state.vga_code != VGA_W'(VGA_MAX)) next.vga_code = state.vga_code + 1;
+    end
+    if (mean >= int'(ctrl.sd_assert)) next.signal_detect = 1'b1;
+    else if (mean < int'(ctrl.sd_deassert)) next.signal_detect = 1'b0;
+    return next;
+  endfunction
+
+  // FFE
+
+  function automatic bit ffe_shape_valid(variant_e variant, shape_grp_t shape);
+    return shape.ntaps >= 1 && int'(shape.ntaps) <= ntaps(variant) &&
+        int'(shape.main) <= ntaps(variant) - 1;
+  endfunction
+
+  // window holds the trimmed blocks b - span .. b + span, oldest first
+  function automatic void ffe_block(input int window[], input int lanes, input int span,
+                                    input set_t set, output int y[]);
+    int first;
+    y = new[lanes];
+    first = span * lanes;
+    for (int k = 0; k < lanes; k++) begin
+      longint acc;
+      acc = 0;
+      for (int j = 0; j < int'(set.shape.ntaps); j++) begin
+        int index;
+        index = first + k + int'(set.shape.main) - j;
+        if (index >= 0 && index < window.size()) begin
+          acc += longint'($signed(set.coef.ffe[j])) * window[index];
+        end
+      end
+      y[k] = int'(sat_signed((acc + (1 << (FFE_SHIFT - 1))) >>> FFE_SHIFT, Y_W));
+    end
+  endfunction
+
+  // REFERENCES
+
+  function automatic int branch_ref(coef_grp_t coef, int previous, int current);
+    int feedback;
+    int level_previous;
+    int level_current;
+    feedback = int'($signed(coef.feedback));
+    level_previous = int'($signed(coef.level[previous]));
+    level_current = int'($signed(coef.level[current]));
+    return level_current + ((feedback * level_previous + (1 << (FB_FRAC - 1))) >>> FB_FRAC);
+  endfunction
+
+  function automatic int threshold(coef_grp_t coef, int previous, int index);
+    return (branch_ref(coef, previous, index) + branch_ref(coef, previous, index + 1)) >>> 1;
+  endfunction
+
+  // SLICER AND DFE
+
+  // carry is the last decision of the previous block, 0 when that FFE block was invalid
+  function automatic void slicer_block(input int y[], input coef_grp_t coef, input int carry,
+                                       output int sym[], output int err[], output bit flag[]);
+    int previous;
+    sym = new[y.size()];
+    err = new[y.size()];
+    flag = new[y.size()];
+    previous = carry;
+    for (int k = 0; k < y.size(); k++) begin
+      int decision;
+      longint distance;
+      decision = 0;
+      distance = -1;
+      for (int t = 0; t < THRESHOLDS; t++) begin
+        int th;
+        th = threshold(coef, previous, t);
+        if (y[k] > th) decision++;
+        if (distance < 0 || abs_value(y[k] - th) < distance) distance = abs_value(y[k] - th);
+      end
+      sym[k]   = decision;
+      err[k]   = int'(sat_signed(y[k] - branch_ref(coef, previous, decision), ERR_W));
+      flag[k]  = distance < longint'(coef.slicer_margin);
+      previous = decision;
+    end
+  endfunction
+
+  // MLSE
+
+  function automatic int branch_metric(int y, int reference);
+    longint distance;
+    distance = abs_value(y - reference);
+    return (distance > BM_MAX) ? BM_MAX : int'(distance);
+  endfunction
+
+  // Forward-backward decisions of one 48-symbol window. Index 16 is the first core symbol.
+  function automatic void mlse_window(input int y[MLSE_WINDOW], input coef_grp_t coef,
+                                      output int sym[SUB_BLOCK], output bit flag[SUB_BLOCK],
+                                      output int score[SUB_BLOCK][LEVELS]);
+    int bm[MLSE_WINDOW][LEVELS][LEVELS];
+    int forward[MLSE_WINDOW][LEVELS];
+    int backward[MLSE_WINDOW][LEVELS];
+    int reference[LEVELS][LEVELS];
+    int core;
+    core = SUB_BLOCK;
+
+    // Branch metrics
+    for (int s = 0; s < LEVELS; s++) begin
+      for (int t = 0; t < LEVELS; t++) reference[s][t] = branch_ref(coef, s, t);
+    end
+    for (int n = 0; n < MLSE_WINDOW; n++) begin
+      for (int s = 0; s < LEVELS; s++) begin
+        for (int t = 0; t < LEVELS; t++) bm[n][s][t] = branch_metric(y[n], reference[s][t]);
+      end
+    end
+
+    // Forward recursion from zero
+    for (int n = 0; n < 2 * SUB_BLOCK; n++) begin
+      for (int t = 0; t < LEVELS; t++) begin
+        int best;
+        best = -1;
+        for (int s = 0; s < LEVELS; s++) begin
+          int cost;
+          cost = ((n == 0) ? 0 : forward[n-1][s]) + bm[n][s][t];
+          if (best < 0 || cost < best) best = cost;
+        end
+        forward[n][t] = best;
+      end
+    end
+
+    // Backward recursion from zero
+    for (int t = 0; t < LEVELS; t++) backward[MLSE_WINDOW-1][t] = 0;
+    for (int n = MLSE_WINDOW - 2; n >= core; n--) begin
+      for (int s = 0; s < LEVELS; s++) begin
+        int best;
+        best = -1;
+        for (int t = 0; t < LEVELS; t++) begin
+          int cost;
+          cost = bm[n+1][s][t] + backward[n+1][t];
+          if (best < 0 || cost < best) best = cost;
+        end
+        backward[n][s] = best;
+      end
+    end
+
+    // Scores and flags
+    for (int i = 0; i < SUB_BLOCK; i++) begin
+      int smallest;
+      int second;
+      smallest = -1;
+      second   = -1;
+      for (int t = 0; t < LEVELS; t++) begin
+        int value;
+        value = forward[core+i][t] + backward[core+i][t];
+        score[i][t] = value;
+        if (smallest < 0 || value < smallest) begin
+          second   = smallest;
+          smallest = value;
+        end else if (second < 0 || value < second) begin
+          second = value;
+        end
+      end
+      flag[i] = (second - smallest) < int'(coef.mlse_rel_thr);
+    end
+
+    // Decisions along one minimum-cost path
+    for (int i = 0; i < SUB_BLOCK; i++) begin
+      int best;
+      int best_level;
+      best = -1;
+      best_level = 0;
+      for (int t = 0; t < LEVELS; t++) begin
+        int value;
+        value = (i == 0) ? score[0][t] : bm[core+i][sym[i-1]][t] + backward[core+i][t];
+        if (best < 0 || value < best) begin
+          best = value;
+          best_level = t;
+        end
+      end
+      sym[i] = best_level;
+    end
+  endfunction
+
+  // Window of the sub-block starting at core symbol first of block b
+  function automatic void mlse_gather(input int y_previous[], input int y_current[],
+                                      input int y_next[], input int first,
+                                      output int window[MLSE_WINDOW]);
+    int lanes;
+    lanes = y_current.size();
+    for (int i = 0; i < MLSE_WINDOW; i++) begin
+      int index;
+      index = first - SUB_BLOCK + i;
+      if (index < 0) window[i] = y_previous[lanes+index];
+      else if (index >= lanes) window[i] = y_next[index-lanes];
+      else window[i] = y_current[index];
+    end
+  endfunction
+
+  function automatic void mlse_block(input int y_previous[], input int y_current[],
+                                     input int y_next[], input coef_grp_t coef, output int sym[],
+                                     output bit flag[]);
+    int lanes;
+    lanes = y_current.size();
+    sym   = new[lanes];
+    flag  = new[lanes];
+    for (int first = 0; first < lanes; first += SUB_BLOCK) begin
+      int window[MLSE_WINDOW];
+      int core_sym[SUB_BLOCK];
+      bit core_flag[SUB_BLOCK];
+      int score[SUB_BLOCK][LEVELS];
+      mlse_gather(y_previous, y_current, y_next, first, window);
+      mlse_window(window, coef, core_sym, core_flag, score);
+      for (int i = 0; i < SUB_BLOCK; i++) begin
+        sym[first+i]  = core_sym[i];
+        flag[first+i] = core_flag[i];
+      end
+    end
+  endfunction
+
+  // DECODE
+
+  // bits[j] is the 2-bit symbol of output lane j
+  function automatic void decode_block(input int sym[], input bit flag[], input ctrl_grp_t ctrl,
+                                       input int sym_carry, input bit flag_carry,
+                                       input bit with_flags, output int bits[], output bit rel[]);
+    int lanes;
+    int previous_sym;
+    bit previous_flag;
+    lanes = sym.size();
+    bits = new[lanes];
+    rel = new[lanes];
+    previous_sym = sym_carry;
+    previous_flag = flag_carry;
+    for (int k = 0; k < lanes; k++) begin
+      int level;
+      logic [1:0] gray;
+      bit unreliable;
+      int lane;
+      level = ctrl.precode_en ? (sym[k] + previous_sym) % LEVELS : sym[k];
+      unreliable = with_flags && (ctrl.precode_en ? (flag[k] | previous_flag) : flag[k]);
+      gray = gray_bits(sym_t'(level));
+      if (ctrl.bit_swap) gray = {gray[0], gray[1]};
+      lane = ctrl.lane_rev ? lanes - 1 - k : k;
+      bits[lane] = int'(gray);
+      rel[lane] = unreliable;
+      previous_sym = sym[k];
+      previous_flag = flag[k];
+    end
+  endfunction
+
+  // CLOCK RECOVERY
+
+  function automatic int pd_sum(int sym[], int err[]);
+    longint sum;
+    sum = 0;
+    for (int k = 1; k < sym.size(); k++) begin
+      sum += longint'(err[k]) * symbol_value(sym[k-1]) - longint'(err[k-1]) * symbol_value(sym[k]);
+    end
+    return int'(sum);
+  endfunction
+
+  // sh(x, K) = floor(x * 2^(16 - K))
+  function automatic longint loop_shift(longint value, int gain);
+    if (gain <= LOOP_GAIN_ONE) return value <<< (LOOP_GAIN_ONE - gain);
+    return value >>> (gain - LOOP_GAIN_ONE);
+  endfunction
+
+  typedef struct packed {
+    logic [THETA_W-1:0] theta;
+    logic signed [FREQ_W-1:0] freq;
+    logic signed [PD_W-1:0] last_pd;  // previous valid pd_in
+  } loop_state_t;
+
+  function automatic void slip_detect(input int last_pd, input int pd_in, input bit valid,
+                                      input int limit, output bit late, output bit early);
+    late  = valid && last_pd < -limit && pd_in > limit;
+    early = valid && last_pd > limit && pd_in < -limit;
+  endfunction
+
+  // One loop filter update with pd_in of one detector block
+  function automatic loop_state_t loop_step(input loop_state_t state, input int pd_in,
+                                            input bit valid, input set_t set, output bit late,
+                                            output bit early);
+    loop_state_t next;
+    longint theta;
+    longint freq;
+    longint proportional;
+    longint integral;
+    longint aid;
+    longint limit;
+    next = state;
+    slip_detect(int'(state.last_pd), pd_in, valid, int'(set.ctrl.slip_thr), late, early);
+    if (valid) next.last_pd = PD_W'(pd_in);
+    theta = longint'(state.theta);
+    freq  = longint'(state.freq);
+
+    // Manual phase
+    if (set.ctrl.cdr_manual) begin
+      logic signed [PI_W-1:0] distance;
+      distance = $signed(set.ctrl.manual_code - state.theta[THETA_W-1:PHASE_FRAC]);
+      if (distance > 0) theta += longint'(1) <<< PHASE_FRAC;
+      else if (distance < 0) theta -= longint'(1) <<< PHASE_FRAC;
+      next.theta = THETA_W'(theta);
+      return next;
+    end
+
+    limit = longint'(set.gear.pmax) <<< PMAX_SHIFT;
+    proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)), -limit, limit);
+    integral = loop_shift(pd_in, int'(set.gear.ki));
+    aid = 0;
+    if (set.gear.faid_en) begin
+      if (late) aid = -(longint'(set.gear.faid_step) <<< FAID_SHIFT);
+      else if (early) aid = longint'(set.gear.faid_step) <<< FAID_SHIFT;
+    end
+    next.theta = THETA_W'(theta + freq + proportional);
+    next.freq  = FREQ_W'(clamp(freq + integral + aid, -FREQ_MAX, FREQ_MAX));
+    return next;
+  endfunction
+
+  typedef struct packed {
+    logic [15:0] count;
+    logic signed [47:0] pd_total;
+    logic [7:0] slips;
+    logic signed [FREQ_W-1:0] freq_start;
+    logic [2:0] good_run;
+    logic lock;
+  } lock_state_t;
+
+  // One cycle of the lock window; freq is the loop frequency before this cycle's update
+  function automatic lock_state_t lock_step(lock_state_t state, int pd_in, bit slip, int freq,
+                                            ctrl_grp_t ctrl);
+    lock_state_t next;
+    longint total;
+    longint mean;
+    longint drift;
+    int slips;
+    int start;
+    bit good;
+    bit bad;
+    next  = state;
+    start = (state.count == 0) ? freq : int'(state.freq_start);
+    total = longint'(state.pd_total) + pd_in;
+    slips = int'(state.slips) + int'(slip);
+    if (slips > SLIPS_MAX) slips = SLIPS_MAX;
+    if (longint'(state.count) < (longint'(1) <<< ctrl.lock_window) - 1) begin
+      next.count = state.count + 1;
+      next.pd_total = 48'(total);
+      next.slips = 8'(slips);
+      next.freq_start = FREQ_W'(start);
+      return next;
+    end
+
+    // End of window
+    mean = abs_value(total) >>> ctrl.lock_window;
+    drift = abs_value(longint'(freq) - start);
+    good = slips == 0 && mean <= longint'(ctrl.lock_pd_thr) && drift <= longint'(ctrl.lock_f_thr);
+    bad = slips >= int'(ctrl.lol_slips) || mean > longint'(ctrl.lol_pd_thr) ||
+        drift > longint'(ctrl.lol_f_thr);
+    next.count = '0;
+    next.pd_total = '0;
+    next.slips = '0;
+    if (bad) begin
+      next.lock = 1'b0;
+      next.good_run = '0;
+    end else if (good) begin
+      if (state.good_run != '1) next.good_run = state.good_run + 1;
+      if (int'(next.good_run) >= int'(ctrl.lock_good) + 1) next.lock = 1'b1;
+    end else begin
+      next.good_run = '0;
+    end
+    return next;
+  endfunction
+
+  // REGISTER WORDS
+
+  function automatic logic [31:0] gear_word0(gear_grp_t gear);
+    logic [31:0] word;
+    word = '0;
+    word[4:0] = gear.kp;
+    word[12:8] = gear.ki;
+    word[23:16] = gear.pmax;
+    word[24] = gear.faid_en;
+    return word;
+  endfunction
+
+  function automatic logic [31:0] gear_word1(gear_grp_t gear);
+    return {24'b0, gear.faid_step};
+  endfunction
+
+  function automatic gear_grp_t gear_from_words(logic [31:0] word0, logic [31:0] word1);
+    gear_grp_t gear;
+    gear.kp = word0[4:0];
+    gear.ki = word0[12:8];
+    gear.pmax = word0[23:16];
+    gear.faid_en = word0[24];
+    gear.faid_step = word1[7:0];
+    return gear;
+  endfunction
+
+  // Writable bits of a bank word
+  function automatic logic [31:0] bank_word_mask(variant_e variant, int word);
+    if (word < NT_MAX) return (word < ntaps(variant)) ? 32'h0000_01FF : 32'h0;
+    case (word)
+      BANK_FEEDBACK: return 32'h0000_00FF;
+      BANK_LEVELS: return 32'hFFFF_FFFF;
+      BANK_THRESH: return 32'h0000_FFFF;
+      BANK_SHAPE: return 32'h0000_1F1F;
+      BANK_MLSE: return 32'h0000_0001;
+      BANK_GEAR0: return 32'h01FF_1F1F;
+      BANK_GEAR1: return 32'h0000_00FF;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // Writable bits of a control shadow word
+  function automatic logic [31:0] ctrl_word_mask(int word);
+    if (word < CTRL_TRIM) return 32'hFFFF_FFFF;
+    case (word)
+      CTRL_TRIM: return 32'h0000_0F01;
+      CTRL_AGC: return 32'hFFFF_0F01;
+      CTRL_SIGDET: return 32'h0000_FFFF;
+      CTRL_DECODE: return 32'h0000_0007;
+      CTRL_EPOCH: return 32'h0000_000F;
+      CTRL_CDR: return 32'h000F_7F01;
+      CTRL_SLIP: return 32'h0000_FFFF;
+      CTRL_LOCK0: return 32'hFFFF_FF3F;
+      CTRL_LOCK1: return 32'hFFFF_FFFF;
+      CTRL_LOCK2: return 32'h0000_FFFF;
+      CTRL_GEAR_ACQ0, CTRL_GEAR_TRK0: return 32'h01FF_1F1F;
+      CTRL_GEAR_ACQ1, CTRL_GEAR_TRK1: return 32'h0000_00FF;
+      CTRL_ADAPT: return 32'h0F0F_FF01;
+      CTRL_HOLD: return 32'h03FF_FFFF;
+      CTRL_BOUND: return 32'h7F7F_7FFF;
+      CTRL_MON: return 32'h0000_0F0F;
+      CTRL_SEQ0, CTRL_SEQ1: return 32'hFFFF_FFFF;
+      CTRL_SEQ2: return 32'h0000_FFFF;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic void bank_to_words(input bank_t bank, output logic [31:0] words[BANK_WORDS]);
+    for (int word = 0; word < BANK_WORDS; word++) words[word] = '0;
+    for (int tap = 0; tap < NT_MAX; tap++) words[BANK_FFE+tap] = 32'($unsigned(bank.coef.ffe[tap]));
+    words[BANK_FEEDBACK] = {24'b0, bank.coef.feedback};
+    words[BANK_LEVELS] = {
+      bank.coef.level[3], bank.coef.level[2], bank.coef.level[1], bank.coef.level[0]
+    };
+    words[BANK_THRESH] = {16'b0, bank.coef.slicer_margin, bank.coef.mlse_rel_thr};
+    words[BANK_SHAPE] = {19'b0, bank.shape.main, 3'b0, bank.shape.ntaps};
+    words[BANK_MLSE] = {31'b0, bank.mlse.enable};
+    words[BANK_GEAR0] = gear_word0(bank.gear);
+    words[BANK_GEAR1] = gear_word1(bank.gear);
+  endfunction
+
+  function automatic bank_t bank_from_words(logic [31:0] words[BANK_WORDS]);
+    bank_t bank;
+    bank = '0;
+    for (int tap = 0; tap < NT_MAX; tap++) bank.coef.ffe[tap] = words[BANK_FFE+tap][COEF_W-1:0];
+    bank.coef.feedback = words[BANK_FEEDBACK][FB_W-1:0];
+    for (int level = 0; level < LEVELS; level++) begin
+      bank.coef.level[level] = words[BANK_LEVELS][8*level+:LEVEL_W];
+    end
+    bank.coef.mlse_rel_thr = words[BANK_THRESH][7:0];
+    bank.coef.slicer_margin = words[BANK_THRESH][15:8];
+    bank.shape.ntaps = words[BANK_SHAPE][4:0];
+    bank.shape.main = words[BANK_SHAPE][12:8];
+    bank.mlse.enable = words[BANK_MLSE][0];
+    bank.gear = gear_from_words(words[BANK_GEAR0], words[BANK_GEAR1]);
+    return bank;
+  endfunction
+
+  function automatic void ctrl_to_words(input ctrl_grp_t ctrl,
+                                        output logic [31:0] words[CTRL_WORDS]);
+    for (int word = 0; word < CTRL_WORDS; word++) words[word] = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      words[CTRL_TRIM_GAIN+slice/4][8*(slice%4)+:GAIN_W] = ctrl.trim_gain[slice];
+    end
+    words[CTRL_TRIM] = {20'b0, ctrl.ofs_mu, 7'b0, ctrl.ofs_track_en};
+    words[CTRL_AGC] = {
+      ctrl.agc_deadband, ctrl.agc_target, 4'b0, ctrl.agc_window, 7'b0, ctrl.agc_en
+    };
+    words[CTRL_SIGDET] = {16'b0, ctrl.sd_deassert, ctrl.sd_assert};
+    words[CTRL_DECODE] = {29'b0, ctrl.bit_swap, ctrl.lane_rev, ctrl.precode_en};
+    words[CTRL_EPOCH] = {28'b0, ctrl.epoch_log2};
+    words[CTRL_CDR] = {12'b0, ctrl.ctle_code, 1'b0, ctrl.manual_code, 7'b0, ctrl.cdr_manual};
+    words[CTRL_SLIP] = {16'b0, ctrl.slip_thr};
+    words[CTRL_LOCK0] = {ctrl.lock_pd_thr, ctrl.lol_slips, 2'b0, ctrl.lock_good, ctrl.lock_window};
+    words[CTRL_LOCK1] = {ctrl.lock_f_thr, ctrl.lol_pd_thr};
+    words[CTRL_LOCK2] = {16'b0, ctrl.lol_f_thr};
+    words[CTRL_GEAR_ACQ0] = gear_word0(ctrl.gear_acq);
+    words[CTRL_GEAR_ACQ1] = gear_word1(ctrl.gear_acq);
+    words[CTRL_GEAR_TRK0] = gear_word0(ctrl.gear_trk);
+    words[CTRL_GEAR_TRK1] = gear_word1(ctrl.gear_trk);
+    words[CTRL_ADAPT] = {
+      4'b0, ctrl.leak, 4'b0, ctrl.mu_fb, ctrl.mu_level, ctrl.mu_ffe, 7'b0, ctrl.adapt_freeze
+    };
+    words[CTRL_HOLD] = {6'b0, ctrl.hold_level, ctrl.hold_fb, ctrl.hold_tap};
+    words[CTRL_BOUND] = {
+      1'b0, ctrl.level_max, 1'b0, ctrl.level_min, 1'b0, ctrl.bound_fb, ctrl.bound_tap
+    };
+    words[CTRL_MON] = {20'b0, ctrl.snr_window, 4'b0, ctrl.hist_mode, ctrl.prbs_en, ctrl.prbs_poly};
+    words[CTRL_SEQ0] = {ctrl.t_agc, ctrl.t_sigdet};
+    words[CTRL_SEQ1] = {ctrl.t_ffe, ctrl.t_acq};
+    words[CTRL_SEQ2] = {16'b0, ctrl.t_track};
+  endfunction
+
+  function automatic ctrl_grp_t ctrl_from_words(logic [31:0] words[CTRL_WORDS]);
+    ctrl_grp_t ctrl;
+    ctrl = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      ctrl.trim_gain[slice] = words[CTRL_TRIM_GAIN+slice/4][8*(slice%4)+:GAIN_W];
+    end
+    ctrl.ofs_track_en = words[CTRL_TRIM][0];
+    ctrl.ofs_mu = words[CTRL_TRIM][11:8];
+    ctrl.agc_en = words[CTRL_AGC][0];
+    ctrl.agc_window = words[CTRL_AGC][11:8];
+    ctrl.agc_target = words[CTRL_AGC][23:16];
+    ctrl.agc_deadband = words[CTRL_AGC][31:24];
+    ctrl.sd_assert = words[CTRL_SIGDET][7:0];
+    ctrl.sd_deassert = words[CTRL_SIGDET][15:8];
+    ctrl.precode_en = words[CTRL_DECODE][0];
+    ctrl.lane_rev = words[CTRL_DECODE][1];
+    ctrl.bit_swap = words[CTRL_DECODE][2];
+    ctrl.epoch_log2 = words[CTRL_EPOCH][3:0];
+    ctrl.cdr_manual = words[CTRL_CDR][0];
+    ctrl.manual_code = words[CTRL_CDR][14:8];
+    ctrl.ctle_code = words[CTRL_CDR][19:16];
+    ctrl.slip_thr = words[CTRL_SLIP][15:0];
+    ctrl.lock_window = words[CTRL_LOCK0][3:0];
+    ctrl.lock_good = words[CTRL_LOCK0][5:4];
+    ctrl.lol_slips = words[CTRL_LOCK0][15:8];
+    ctrl.lock_pd_thr = words[CTRL_LOCK0][31:16];
+    ctrl.lol_pd_thr = words[CTRL_LOCK1][15:0];
+    ctrl.lock_f_thr = words[CTRL_LOCK1][31:16];
+    ctrl.lol_f_thr = words[CTRL_LOCK2][15:0];
+    ctrl.gear_acq = gear_from_words(words[CTRL_GEAR_ACQ0], words[CTRL_GEAR_ACQ1]);
+    ctrl.gear_trk = gear_from_words(words[CTRL_GEAR_TRK0], words[CTRL_GEAR_TRK1]);
+    ctrl.adapt_freeze = words[CTRL_ADAPT][0];
+    ctrl.mu_ffe = words[CTRL_ADAPT][11:8];
+    ctrl.mu_level = words[CTRL_ADAPT][15:12];
+    ctrl.mu_fb = words[CTRL_ADAPT][19:16];
+    ctrl.leak = words[CTRL_ADAPT][27:24];
+    ctrl.hold_tap = words[CTRL_HOLD][NT_MAX-1:0];
+    ctrl.hold_fb = words[CTRL_HOLD][24];
+    ctrl.hold_level = words[CTRL_HOLD][25];
+    ctrl.bound_tap = words[CTRL_BOUND][7:0];
+    ctrl.bound_fb = words[CTRL_BOUND][14:8];
+    ctrl.level_min = words[CTRL_BOUND][22:16];
+    ctrl.level_max = words[CTRL_BOUND][30:24];
+    ctrl.prbs_poly = words[CTRL_MON][1:0];
+    ctrl.prbs_en = words[CTRL_MON][2];
+    ctrl.hist_mode = words[CTRL_MON][3];
+    ctrl.snr_window = words[CTRL_MON][11:8];
+    ctrl.t_sigdet = words[CTRL_SEQ0][15:0];
+    ctrl.t_agc = words[CTRL_SEQ0][31:16];
+    ctrl.t_acq = words[CTRL_SEQ1][15:0];
+    ctrl.t_ffe = words[CTRL_SEQ1][31:16];
+    ctrl.t_track = words[CTRL_SEQ2][15:0];
+    return ctrl;
+  endfunction
+
+  // INDEPENDENT VITERBI CHECK
+
+  // Plain forward Viterbi over one MLSE window, used to cross-check the forward-backward model
+  class stg_ref_viterbi;
+    int reference[LEVELS][LEVELS];
+
+    function void load(coef_grp_t coef);
+      for (int s = 0; s < LEVELS; s++) begin
+        for (int t = 0; t < LEVELS; t++) reference[s][t] = branch_ref(coef, s, t);
+      end
+    endfunction
+
+    // Least cost over the window among paths with symbol n in allowed[n]
+    function int min_cost(int y[MLSE_WINDOW], bit [LEVELS-1:0] allowed[MLSE_WINDOW]);
+      int cost [LEVELS];
+      int next [LEVELS];
+      int best;
+      for (int t = 0; t < LEVELS; t++) cost[t] = 0;
+      for (int n = 0; n < MLSE_WINDOW; n++) begin
+        for (int t = 0; t < LEVELS; t++) begin
+          next[t] = -1;
+          if (!allowed[n][t]) continue;
+          for (int s = 0; s < LEVELS; s++) begin
+            int value;
+            if (cost[s] < 0) continue;
+            value = cost[s] + branch_metric(y[n], reference[s][t]);
+            if (next[t] < 0 || value < next[t]) next[t] = value;
+          end
+        end
+        cost = next;
+      end
+      best = -1;
+      for (int t = 0; t < LEVELS; t++)
+      if (cost[t] >= 0 && (best < 0 || cost[t] < best)) best = cost[t];
+      return best;
+    endfunction
+
+    // Survivor traceback from the best final state, lowest index on ties
+    function void decide(input int y[MLSE_WINDOW], output int path[MLSE_WINDOW], output int cost);
+      int metric[LEVELS];
+      int next[LEVELS];
+      int survivor[MLSE_WINDOW][LEVELS];
+      int state;
+      for (int t = 0; t < LEVELS; t++) metric[t] = 0;
+      for (int n = 0; n < MLSE_WINDOW; n++) begin
+        for (int t = 0; t < LEVELS; t++) begin
+          next[t] = -1;
+          survivor[n][t] = 0;
+          for (int s = 0; s < LEVELS; s++) begin
+            int value;
+            value = metric[s] + branch_metric(y[n], reference[s][t]);
+            if (next[t] < 0 || value < next[t]) begin
+              next[t] = value;
+              survivor[n][t] = s;
+            end
+          end
+        end
+        metric = next;
+      end
+      state = 0;
+      for (int t = 1; t < LEVELS; t++) if (metric[t] < metric[state]) state = t;
+      cost = metric[state];
+      for (int n = MLSE_WINDOW - 1; n >= 0; n--) begin
+        path[n] = state;
+        state   = survivor[n][state];
+      end
+    endfunction
+
+    // Checks one window of forward-backward results; returns an empty string when consistent
+    function string check_window(input int y[MLSE_WINDOW], input coef_grp_t coef,
+                                 input int sym[SUB_BLOCK], input bit flag[SUB_BLOCK],
+                                 output bit disagree);
+      bit [LEVELS-1:0] allowed[MLSE_WINDOW];
+      int path[MLSE_WINDOW];
+      int best;
+      int constrained;
+      load(coef);
+      decide(y, path, best);
+      disagree = 1'b0;
+      for (int i = 0; i < SUB_BLOCK; i++) begin
+        if (path[SUB_BLOCK+i] != sym[i]) disagree = 1'b1;
+      end
+
+      // The decided core must lie on a minimum-cost path
+      for (int n = 0; n < MLSE_WINDOW; n++) allowed[n] = '1;
+      for (int i = 0; i < SUB_BLOCK; i++) allowed[SUB_BLOCK+i] = LEVELS'(1 << sym[i]);
+      constrained = min_cost(y, allowed);
+      if (constrained != best) begin
+        return $sformatf("decided core costs %0d, Viterbi path costs %0d", constrained, best);
+      end
+
+      // Flags from per-symbol constrained minima
+      for (int i = 0; i < SUB_BLOCK; i++) begin
+        int score[LEVELS];
+        int smallest;
+        int second;
+        for (int n = 0; n < MLSE_WINDOW; n++) allowed[n] = '1;
+        for (int t = 0; t < LEVELS; t++) begin
+          allowed[SUB_BLOCK+i] = LEVELS'(1 << t);
+          score[t] = min_cost(y, allowed);
+        end
+        smallest = -1;
+        second   = -1;
+        for (int t = 0; t < LEVELS; t++) begin
+          if (smallest < 0 || score[t] < smallest) begin
+            second   = smallest;
+            smallest = score[t];
+          end else if (second < 0 || score[t] < second) begin
+            second = score[t];
+          end
+        end
+        if (smallest != best) begin
+          return $sformatf("core symbol %0d: least constrained cost %0d, window minimum %0d", i,
+                           smallest, best);
+        end
+        if (flag[i] != ((second - smallest) < int'(coef.mlse_rel_thr))) begin
+          return $sformatf(
+              "core symbol %0d: flag %0d, score gap %0d, threshold %0d",
+              i,
+              flag[i],
+              second - smallest,
+              coef.mlse_rel_thr
+          );
+        end
+      end
+      return "";
+    endfunction
+  endclass
+
+  // TOP-LEVEL MODEL
+
+  // One block on its way through the model pipeline
+  class stg_ref_block;
+    bit tag;
+    bit valid;
+    int first_slice;
+    int adc[];
+    int trimmed[];
+    bit ffe_valid;
+    int y[];
+    bit slicer_valid;
+    int slicer_sym[];
+    int slicer_err[];
+    bit slicer_flag[];
+    bit mlse_valid;
+    int mlse_sym[];
+    bit mlse_flag[];
+    bit source_valid;  // the decode source selected by this block's set
+    int source_sym[];
+    bit source_flag[];
+    bit out_valid;
+    int out_bits[];
+    bit out_rel[];
+    int pd_in;
+
+    function new(int lanes);
+      adc = new[lanes];
+      trimmed = new[lanes];
+      y = new[lanes];
+      slicer_sym = new[lanes];
+      slicer_err = new[lanes];
+      slicer_flag = new[lanes];
+      mlse_sym = new[lanes];
+      mlse_flag = new[lanes];
+      source_sym = new[lanes];
+      source_flag = new[lanes];
+      out_bits = new[lanes];
+      out_rel = new[lanes];
+    endfunction
+  endclass
+
+  // The testbench calls step() once per clk_dsp edge with rst_dsp_n high, giving the values the
+  // input register captures on that edge and the flip observation sampled on the same edge, and
+  // dsp_reset() on every edge with rst_dsp_n low. The exp_ fields then hold the outputs the DUT
+  // shows after that edge.
+  class stg_ref_model #(
+      int unsigned LANES = 160,
+      variant_e VARIANT = VARIANT_LR
+  );
+    // Signed, so that block numbers before the reset come out negative
+    localparam int SPAN = int'(ffe_span(VARIANT, LANES));
+    localparam int LAT_DATA = int'(lat_data(VARIANT, LANES));
+    localparam int LAT_CDR = int'(lat_loop(VARIANT, LANES));
+    localparam int OFS_DELAY = 3;  // block b + 3 sees the update from block b
+    localparam int AGC_DELAY = int'(LAT_IN + LAT_TRIM);
+
+    // DSP-side state
+    set_t sets[2];
+    bit work_tag;
+    longint index;  // blocks captured since the DSP reset
+    stg_ref_block blocks[longint];
+    stg_ref_block idle;
+    longint accumulator[SLICES];
+    int offset_history[longint][SLICES];
+    agc_state_t agc;
+    loop_state_t loop;
+    lock_state_t lock;
+    longint last_tag_block[2];
+    bit strict_epoch;
+
+    // Configuration side
+    logic [31:0] bank_words[2][BANK_WORDS];
+    logic [31:0] ctrl_words[CTRL_WORDS];
+    bit pending;
+    group_mask_t pending_mask;
+    set_t pending_set;
+
+    // Expected outputs after the last edge
+    logic [2*LANES-1:0] exp_rx_data;
+    logic exp_rx_valid;
+    logic [LANES-1:0] exp_rx_reliability;
+    logic [PI_W-1:0] exp_pi_code;
+    logic [VGA_W-1:0] exp_vga_code;
+    logic [CTLE_W-1:0] exp_ctle_code;
+    logic exp_in_tag;
+    logic exp_lock;
+    logic exp_signal_detect;
+    int slip_count;
+    string errors[$];
+
+    function new();
+      idle = new(LANES);
+      strict_epoch = 1'b1;
+      apb_reset();
+      dsp_reset();
+    endfunction
+
+    // RESETS
+
+    function void dsp_reset();
+      sets[0] = set_default(VARIANT);
+      sets[1] = set_default(VARIANT);
+      work_tag = 1'b0;
+      index = 0;
+      blocks.delete();
+      offset_history.delete();
+      for (int slice = 0; slice < SLICES; slice++) accumulator[slice] = 0;
+      agc = agc_reset();
+      loop = '0;
+      lock = '0;
+      last_tag_block[0] = -longint'(HISTORY);
+      last_tag_block[1] = -longint'(HISTORY);
+      pending = 1'b0;
+      exp_rx_data = '0;
+      exp_rx_valid = 1'b0;
+      exp_rx_reliability = '0;
+      exp_pi_code = '0;
+      exp_vga_code = agc.vga_code;
+      exp_ctle_code = sets[0].ctrl.ctle_code;
+      exp_in_tag = 1'b0;
+      exp_lock = 1'b0;
+      exp_signal_detect = 1'b0;
+    endfunction
+
+    function void apb_reset();
+      bank_t bank;
+      bank = bank_default(VARIANT);
+      bank_to_words(bank, bank_words[0]);
+      bank_to_words(bank, bank_words[1]);
+      ctrl_to_words(ctrl_default(VARIANT), ctrl_words);
+    endfunction
+
+    // CONFIGURATION TRANSACTIONS
+
+    // An accepted APB write; addresses outside the banks and the shadow are ignored
+    function void apb_write(logic [ADDR_W-1:0] addr, logic [31:0] data, logic [3:0] strobe);
+      int word;
+      logic [31:0] keep;
+      for (int byte_index = 0; byte_index < 4; byte_index++) begin
+        keep[8*byte_index+:8] = {8{strobe[byte_index]}};
+      end
+      word = int'(addr[ADDR_W-1:2]);
+      if (addr >= REG_BANK0 && addr < REG_BANK1) begin
+        word -= int'(REG_BANK0 >> 2);
+        bank_words[0][word] =
+            merge_word(bank_words[0][word], data, keep & bank_word_mask(VARIANT, word));
+      end else if (addr >= REG_BANK1 && addr < REG_CTRL) begin
+        word -= int'(REG_BANK1 >> 2);
+        bank_words[1][word] =
+            merge_word(bank_words[1][word], data, keep & bank_word_mask(VARIANT, word));
+      end else if (addr >= REG_CTRL && word - int'(REG_CTRL >> 2) < CTRL_WORDS) begin
+        word -= int'(REG_CTRL >> 2);
+        ctrl_words[word] = merge_word(ctrl_words[word], data, keep & ctrl_word_mask(word));
+      end
+    endfunction
+
+    function logic [31:0] merge_word(logic [31:0] target, logic [31:0] data, logic [31:0] enable);
+      return (target & ~enable) | (data & enable);
+    endfunction
+
+    // An accepted COMMIT write; the copy is taken now because the bank and shadow are locked
+    function void commit_accepted(group_mask_t mask, bit bank_select);
+      bank_t bank;
+      bank = bank_from_words(bank_words[bank_select]);
+      pending_set.coef = bank.coef;
+      pending_set.shape = bank.shape;
+      pending_set.mlse = bank.mlse;
+      pending_set.gear = bank.gear;
+      pending_set.ctrl = ctrl_from_words(ctrl_words);
+      pending_mask = mask;
+      if (VARIANT == VARIANT_SR) pending_mask[GRP_MLSE] = 1'b0;
+      pending = 1'b1;
+    endfunction
+
+    function void sequencer_commit(group_mask_t mask, gear_grp_t gear, bit mlse_enable);
+      pending_set = sets[work_tag];
+      pending_set.gear = gear;
+      pending_set.mlse.enable = mlse_enable;
+      pending_mask = mask & ((1 << GRP_GEAR) | (1 << GRP_MLSE));
+      if (VARIANT == VARIANT_SR) pending_mask[GRP_MLSE] = 1'b0;
+      pending = 1'b1;
+    endfunction
+
+    // A commit that ends without a flip (aborted or cancelled)
+    function void commit_dropped();
+      pending = 1'b0;
+    endfunction
+
+    function void apply_flip();
+      bit tag;
+      int epoch_bits;
+      tag = !work_tag;
+      epoch_bits = (int'(sets[work_tag].ctrl.epoch_log2) > EPOCH_MIN) ?
+          int'(sets[work_tag].ctrl.epoch_log2) : EPOCH_MIN;
+      if (!pending) errors.push_back($sformatf("block %0d: flip without a pending commit", index));
+      if (index - last_tag_block[tag] < LAT_DATA) begin
+        errors.push_back($sformatf(
+                         "block %0d: flip while block %0d of tag %0d is in flight",
+                         index,
+                         last_tag_block[tag],
+                         tag
+                         ));
+      end
+      if (strict_epoch && ((index + 1) % (longint'(1) <<< epoch_bits)) != 0) begin
+        errors.push_back(
+            $sformatf("block %0d: flip off an epoch boundary of 2^%0d cycles", index, epoch_bits));
+      end
+      sets[tag] = pending ? set_merge(sets[work_tag], pending_set, pending_mask) : sets[work_tag];
+      work_tag  = tag;
+      pending   = 1'b0;
+    endfunction
+
+    // BLOCK ACCESS
+
+    function stg_ref_block get(longint number);
+      if (number < 0 || !blocks.exists(number)) return idle;
+      return blocks[number];
+    endfunction
+
+    function set_t set_of(stg_ref_block block);
+      return sets[block.tag];
+    endfunction
+
+    // Trimmed blocks b - SPAN .. b + SPAN, zero for an invalid block
+    function void ffe_input(input longint number, output int window[]);
+      window = new[(2 * SPAN + 1) * LANES];
+      for (int offset = 0; offset < 2 * SPAN + 1; offset++) begin
+        stg_ref_block block;
+        block = get(number - SPAN + offset);
+        for (int lane = 0; lane < LANES; lane++) begin
+          window[offset*LANES+lane] = block.valid ? block.trimmed[lane] : 0;
+        end
+      end
+    endfunction
+
+    // STAGES
+
+    function void stage_trim(longint number);
+      stg_ref_block block;
+      int offset[SLICES];
+      block = get(number);
+      for (int slice = 0; slice < SLICES; slice++) begin
+        offset[slice] = offset_history.exists(number - OFS_DELAY) ?
+            offset_history[number-OFS_DELAY][slice] : 0;
+      end
+      trim_block(block.adc, block.first_slice, set_of(block).ctrl, offset, block.trimmed);
+      offset_update(accumulator, block.trimmed, block.first_slice, block.valid, set_of(block).ctrl);
+      for (int slice = 0; slice < SLICES; slice++) begin
+        offset_history[number][slice] = applied_offset(accumulator[slice]);
+      end
+    endfunction
+
+    function void stage_agc(longint number);
+      stg_ref_block block;
+      block = get(number);
+      agc   = agc_step(agc, agc_measure(block.trimmed, block.valid), set_of(block).ctrl);
+    endfunction
+
+    function void stage_ffe(longint number);
+      stg_ref_block block;
+      int window[];
+      if (number < 0) return;
+      block = get(number);
+      block.ffe_valid = 1'b1;
+      for (longint other = number - SPAN; other <= number + SPAN; other++) begin
+        if (!get(other).valid) block.ffe_valid = 1'b0;
+      end
+      ffe_input(number, window);
+      ffe_block(window, LANES, SPAN, set_of(block), block.y);
+      if (block.ffe_valid && !ffe_shape_valid(VARIANT, set_of(block).shape)) begin
+        errors.push_back($sformatf(
+                         "block %0d: tap count %0d or main %0d out of range",
+                         number,
+                         set_of(
+                             block
+                         ).shape.ntaps,
+                         set_of(
+                             block
+                         ).shape.main
+                         ));
+      end
+    endfunction
+
+    function void stage_slicer(longint number);
+      stg_ref_block block;
+      stg_ref_block previous;
+      int carry;
+      if (number < 0) return;
+      block = get(number);
+      previous = get(number - 1);
+      block.slicer_valid = block.ffe_valid && previous.ffe_valid;
+      carry = previous.ffe_valid ? previous.slicer_sym[LANES-1] : 0;
+      slicer_block(block.y, set_of(block).coef, carry, block.slicer_sym, block.slicer_err,
+                   block.slicer_flag);
+      block.pd_in = block.slicer_valid ? pd_sum(block.slicer_sym, block.slicer_err) : 0;
+    endfunction
+
+    function void stage_mlse(longint number);
+      stg_ref_block block;
+      stg_ref_block previous;
+      stg_ref_block next;
+      if (number < 0) return;
+      block = get(number);
+      previous = get(number - 1);
+      next = get(number + 1);
+      block.mlse_valid = previous.ffe_valid && block.ffe_valid && next.ffe_valid;
+      mlse_block(previous.y, block.y, next.y, set_of(block).coef, block.mlse_sym, block.mlse_flag);
+    endfunction
+
+    function void stage_decode(longint number);
+      stg_ref_block block;
+      stg_ref_block previous;
+      bit use_mlse;
+      int sym_carry;
+      bit flag_carry;
+      if (number < 0) return;
+      block = get(number);
+      previous = get(number - 1);
+      use_mlse = VARIANT == VARIANT_LR && set_of(block).mlse.enable;
+      block.source_valid = use_mlse ? block.mlse_valid : block.slicer_valid;
+      block.source_sym = use_mlse ? block.mlse_sym : block.slicer_sym;
+      block.source_flag = use_mlse ? block.mlse_flag : block.slicer_flag;
+      block.out_valid = block.source_valid &&
+          (!set_of(block).ctrl.precode_en || previous.source_valid);
+      sym_carry = previous.source_valid ? previous.source_sym[LANES-1] : 0;
+      flag_carry = previous.source_valid ? previous.source_flag[LANES-1] : 1'b0;
+      decode_block(block.source_sym, block.source_flag, set_of(block).ctrl, sym_carry, flag_carry,
+                   VARIANT == VARIANT_LR, block.out_bits, block.out_rel);
+    endfunction
+
+    function void stage_loop(longint number);
+      stg_ref_block block;
+      set_t set;
+      bit late;
+      bit early;
+      int freq;
+      block = get(number);
+      set = set_of(block);
+      freq = int'(loop.freq);
+      exp_pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
+      loop = loop_step(loop, block.pd_in, block.slicer_valid, set, late, early);
+      if (late || early) slip_count++;
+      lock = lock_step(lock, block.pd_in, late || early, freq, set.ctrl);
+    endfunction
+
+    function void stage_output(longint number);
+      stg_ref_block block;
+      block = get(number);
+      exp_rx_valid = block.out_valid;
+      exp_rx_data = '0;
+      exp_rx_reliability = '0;
+      if (!block.out_valid) return;
+      for (int lane = 0; lane < LANES; lane++) begin
+        exp_rx_data[2*lane+:SYM_W] = SYM_W'(block.out_bits[lane]);
+        exp_rx_reliability[lane]   = block.out_rel[lane];
+      end
+    endfunction
+
+    // ONE DSP EDGE
+
+    function void step(logic [ADC_W*LANES-1:0] adc_data, logic [4:0] adc_slice, logic adc_valid,
+                       logic flip);
+      stg_ref_block block;
+      longint number;
+      if (flip) apply_flip();
+      number = index;
+      index++;
+
+      // Input register
+      block = new(LANES);
+      block.tag = work_tag;
+      block.valid = adc_valid;
+      block.first_slice = int'(adc_slice);
+      for (int lane = 0; lane < LANES; lane++) begin
+        block.adc[lane] = adc_valid ? int'($signed(adc_data[ADC_W*lane+:ADC_W])) : 0;
+      end
+      blocks[number] = block;
+      last_tag_block[work_tag] = number;
+      exp_in_tag = work_tag;
+      exp_ctle_code = sets[work_tag].ctrl.ctle_code;
+
+      // Datapath, each block as soon as its neighbours are known
+      stage_trim(number);
+      stage_agc(number - AGC_DELAY);
+      stage_ffe(number - SPAN);
+      stage_slicer(number - SPAN);
+      if (VARIANT == VARIANT_LR) begin
+        stage_mlse(number - SPAN - 1);
+        stage_decode(number - SPAN - 1);
+      end else begin
+        stage_decode(number - SPAN);
+      end
+
+      // Loops and outputs
+      stage_loop(number - LAT_CDR + 2);
+      stage_output(number - LAT_DATA + 1);
+      exp_vga_code = agc.vga_code;
+      exp_signal_detect = agc.signal_detect;
+      exp_lock = lock.lock;
+
+      // Drop history nothing reads any more
+      if (blocks.exists(number - HISTORY)) blocks.delete(number - HISTORY);
+      if (offset_history.exists(number - HISTORY)) offset_history.delete(number - HISTORY);
+    endfunction
+
+    // COMPARISON
+
+    // Returns 1 when the DUT outputs after an edge match; report names the first mismatch
+    function bit compare(input longint cycle, input logic [2*LANES-1:0] rx_data,
+                         input logic rx_valid, input logic [LANES-1:0] rx_reliability,
+                         input logic [PI_W-1:0] pi_code, input logic [VGA_W-1:0] vga_code,
+                         output string report);
+      report = "";
+      if (rx_valid !== exp_rx_valid) begin
+        report =
+            $sformatf("cycle %0d rx_valid: expected %0d seen %0d", cycle, exp_rx_valid, rx_valid);
+        return 1'b0;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rx_data[2*lane+:SYM_W] !== exp_rx_data[2*lane+:SYM_W]) begin
+          report = $sformatf(
+              "cycle %0d rx_data lane %0d: expected %0d seen %0d",
+              cycle,
+              lane,
+              exp_rx_data[2*lane+:SYM_W],
+              rx_data[2*lane+:SYM_W]
+          );
+          return 1'b0;
+        end
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rx_reliability[lane] !== exp_rx_reliability[lane]) begin
+          report = $sformatf(
+              "cycle %0d rx_reliability lane %0d: expected %0d seen %0d",
+              cycle,
+              lane,
+              exp_rx_reliability[lane],
+              rx_reliability[lane]
+          );
+          return 1'b0;
+        end
+      end
+      if (pi_code !== exp_pi_code) begin
+        report = $sformatf("cycle %0d pi_code: expected %0d seen %0d", cycle, exp_pi_code, pi_code);
+        return 1'b0;
+      end
+      if (vga_code !== exp_vga_code) begin
+        report =
+            $sformatf("cycle %0d vga_code: expected %0d seen %0d", cycle, exp_vga_code, vga_code);
+        return 1'b0;
+      end
+      if (errors.size() != 0) begin
+        report = $sformatf("cycle %0d model: %s", cycle, errors[0]);
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,753 @@
+// Self-check of the reference model against hand-worked cases and against itself.
+module stg_ref_selftest;
+  import stg_pkg::*;
+  import stg_ref_pkg::*;
+
+  localparam int unsigned SEED = 32'h5eed_0001;
+  localparam int unsigned RANDOM_WINDOWS = 3000;
+  localparam int unsigned CONV_BLOCKS = 12;
+
+  // Scenarios that drive the top-level model as the testbench would
+  class stg_ref_scenario #(
+      int unsigned LANES = 16,
+      variant_e VARIANT = VARIANT_LR
+  );
+    localparam int DATA_LATENCY = int'(lat_data(VARIANT, LANES));
+    localparam int LOOP_LATENCY = int'(lat_loop(VARIANT, LANES));
+    localparam int FLIP_BLOCK = 255;  // first epoch boundary at the default 2^8 cycles
+
+    stg_ref_model #(LANES, VARIANT) model;
+    int tx_data[longint][];
+
+    function new();
+      model = new();
+    endfunction
+
+    function logic [ADC_W*LANES-1:0] pack(int samples[]);
+      logic [ADC_W*LANES-1:0] packed_samples;
+      for (int lane = 0; lane < LANES; lane++)
+      packed_samples[ADC_W*lane+:ADC_W] = ADC_W'(samples[lane]);
+      return packed_samples;
+    endfunction
+
+    function void write_bank(int bank, int word, logic [31:0] data);
+      logic [ADDR_W-1:0] base;
+      base = (bank == 0) ? REG_BANK0 : REG_BANK1;
+      model.apb_write(base + ADDR_W'(4 * word), data, 4'hF);
+    endfunction
+
+    function void write_ctrl(int word, logic [31:0] data);
+      model.apb_write(REG_CTRL + ADDR_W'(4 * word), data, 4'hF);
+    endfunction
+
+    function void write_levels(int bank, int l0, int l1, int l2, int l3, int feedback);
+      write_bank(bank, BANK_LEVELS, {8'(l3), 8'(l2), 8'(l1), 8'(l0)});
+      write_bank(bank, BANK_FEEDBACK, {24'b0, 8'(feedback)});
+    endfunction
+
+    // Clean 1 + hD channel through the committed references, data from the block's precoder
+    function string run_clean(bit precode, int feedback, int levels[4]);
+      coef_grp_t coef;
+      int previous;
+      longint last;
+      write_levels(1, levels[0], levels[1], levels[2], levels[3], feedback);
+      write_bank(1, BANK_MLSE, 32'h1);
+      write_ctrl(CTRL_DECODE, {31'b0, precode});
+      model.commit_accepted(GROUPS'((1 << GRP_COEF) | (1 << GRP_MLSE) | (1 << GRP_CTRL)), 1'b1);
+      coef = bank_default(VARIANT).coef;
+      for (int level = 0; level < 4; level++) coef.level[level] = LEVEL_W'(levels[level]);
+      coef.feedback = FB_W'(feedback);
+      previous = 0;
+      last = FLIP_BLOCK + 60;
+      for (longint number = 0; number <= last; number++) begin
+        int adc[];
+        adc = new[LANES];
+        tx_data[number] = new[LANES];
+        for (int lane = 0; lane < LANES; lane++) begin
+          int data;
+          int sym;
+          data = $urandom_range(0, 3);
+          sym = precode ? (data - previous + 4) % 4 : data;
+          adc[lane] = branch_ref(coef, previous, sym);
+          tx_data[number][lane] = data;
+          previous = sym;
+        end
+        model.step(pack(adc), 5'(number), 1'b1, number == FLIP_BLOCK);
+        if (model.errors.size() != 0) return model.errors[0];
+
+        // Output block, from two blocks after the flip on
+        if (number - DATA_LATENCY + 1 >= FLIP_BLOCK + 2) begin
+          longint source;
+          source = number - DATA_LATENCY + 1;
+          if (!model.exp_rx_valid) return $sformatf("block %0d not valid at the output", source);
+          for (int lane = 0; lane < LANES; lane++) begin
+            logic [1:0] bits;
+            bits = model.exp_rx_data[2*lane+:2];
+            if (bits != gray_bits(sym_t'(tx_data[source][lane]))) begin
+              return $sformatf(
+                  "block %0d lane %0d: output %0d, sent data %0d",
+                  source,
+                  lane,
+                  bits,
+                  tx_data[source][lane]
+              );
+            end
+          end
+        end
+      end
+      return "";
+    endfunction
+
+    // pi_code stays 0 until the detector block reaches it after exactly the loop latency
+    function string run_loop_timing();
+      int pattern[];
+      int zero[];
+      int sym[];
+      int err[];
+      bit flag[];
+      int pd;
+      int carry;
+      longint step;
+      longint theta;
+      longint pattern_block;
+      logic [PI_W-1:0] expected;
+      coef_grp_t coef;
+      pattern = new[LANES];
+      zero = new[LANES];
+      pattern_block = 10;
+      coef = set_default(VARIANT).coef;
+      for (int lane = 0; lane < LANES; lane++) zero[lane] = 0;
+
+      // One step up from -64 to 63, or the mirror image when that moves theta by less than a code
+      for (int mirror = 0; mirror < 2; mirror++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          pattern[lane] = ((lane == 0) == (mirror == 0)) ? -64 : 63;
+        end
+        slicer_block(zero, coef, 0, sym, err, flag);
+        carry = sym[LANES-1];
+        slicer_block(pattern, coef, carry, sym, err, flag);
+        pd = pd_sum(sym, err);
+        step = clamp(
+            longint'(pd) <<< (16 - int'(gear_acq_default().kp)),
+            -(longint'(gear_acq_default().pmax) <<< PMAX_SHIFT),
+            longint'(gear_acq_default().pmax) <<< PMAX_SHIFT
+        );
+        theta = step & ((longint'(1) <<< THETA_W) - 1);
+        expected = PI_W'(theta >>> PHASE_FRAC);
+        if (expected != 0) break;
+      end
+      if (expected == 0) return "pattern gives no code step";
+
+      for (longint number = 0; number < pattern_block + LOOP_LATENCY + 2; number++) begin
+        if (number == pattern_block) model.step(pack(pattern), 5'(number), 1'b1, 1'b0);
+        else model.step(pack(zero), 5'(number), 1'b1, 1'b0);
+        if (number < pattern_block + LOOP_LATENCY - 1 && model.exp_pi_code != 0) begin
+          return $sformatf("pi_code %0d after edge %0d, before the loop latency", model.exp_pi_code,
+                           number);
+        end
+        if (number == pattern_block + LOOP_LATENCY - 1 && model.exp_pi_code != expected) begin
+          return $sformatf("pi_code %0d after edge %0d, expected %0d", model.exp_pi_code, number,
+                           expected);
+        end
+      end
+      return "";
+    endfunction
+
+    // vga_code moves after edge n + 3 for a window-ending block captured on edge n
+    function string run_agc_timing();
+      int burst[];
+      int zero[];
+      longint burst_block;
+      burst = new[LANES];
+      zero = new[LANES];
+      burst_block = FLIP_BLOCK + 20;
+      for (int lane = 0; lane < LANES; lane++) begin
+        zero[lane]  = 0;
+        burst[lane] = 40;
+      end
+      write_ctrl(CTRL_AGC, 32'h0000_0001);  // one-cycle window, target 0, deadband 0
+      model.commit_accepted(GROUPS'(1 << GRP_CTRL), 1'b1);
+      for (longint number = 0; number <= burst_block + 6; number++) begin
+        if (number == burst_block) model.step(pack(burst), 5'(number), 1'b1, 1'b0);
+        else model.step(pack(zero), 5'(number), 1'b1, number == FLIP_BLOCK);
+        if (model.errors.size() != 0) return model.errors[0];
+        if (number < burst_block + 3 && model.exp_vga_code != VGA_RESET) begin
+          return $sformatf("vga_code %0d after edge %0d", model.exp_vga_code, number);
+        end
+        if (number >= burst_block + 3 && model.exp_vga_code != VGA_RESET - 1) begin
+          return $sformatf("vga_code %0d after edge %0d, expected %0d", model.exp_vga_code, number,
+                           VGA_RESET - 1);
+        end
+        if (number == burst_block + 3 && !model.exp_signal_detect) return "no signal detect";
+      end
+      return "";
+    endfunction
+
+    // The offset update from block b is first used by block b + 3
+    function string run_offset_timing();
+      int level[];
+      int zero[];
+      int expected[5];
+      longint first;
+      level = new[LANES];
+      zero  = new[LANES];
+      first = FLIP_BLOCK + 10;
+      for (int lane = 0; lane < LANES; lane++) begin
+        level[lane] = 5;
+        zero[lane]  = 0;
+      end
+      write_ctrl(CTRL_TRIM, 32'h0000_0001);  // tracking on, ofs_mu 0
+      model.commit_accepted(GROUPS'(1 << GRP_CTRL), 1'b1);
+
+      // Every slice appears once per block and moves 5 LSB per block at ofs_mu 0
+      expected = '{5, 5, 5, 0, -5};
+      for (longint number = 0; number <= first + 4; number++) begin
+        if (number >= first) model.step(pack(level), 5'(0), 1'b1, 1'b0);
+        else model.step(pack(zero), 5'(0), 1'b0, number == FLIP_BLOCK);
+        if (model.errors.size() != 0) return model.errors[0];
+      end
+      for (int i = 0; i < 5; i++) begin
+        stg_ref_block block;
+        int seen;
+        block = model.get(first + i);
+        seen  = block.trimmed[0];
+        if (seen != expected[i]) begin
+          return $sformatf("block b + %0d trims lane 0 to %0d, expected %0d", i, seen, expected[i]);
+        end
+      end
+      return "";
+    endfunction
+  endclass
+
+  string failures[$];
+  int checks;
+
+  function automatic void expect_equal(string what, longint seen, longint expected);
+    checks++;
+    if (seen != expected)
+      failures.push_back($sformatf("%s: seen %0d expected %0d", what, seen, expected));
+  endfunction
+
+  // HAND-WORKED UNIT CASES
+
+  task automatic test_trim_hand();
+    expect_equal("trim 10, unity", trim_sample(10, 128, 0), 10);
+    expect_equal("trim -64, gain 255", trim_sample(-64, 255, 0), -127);
+    expect_equal("trim 63, gain 255", trim_sample(63, 255, 0), 126);
+    expect_equal("trim 63, offset -2048", trim_sample(63, 255, -2048), 127);
+    expect_equal("trim -64, offset 2047", trim_sample(-64, 255, 2047), -128);
+    expect_equal("trim 1, offset 8 rounds up", trim_sample(1, 128, 8), 1);
+    expect_equal("trim 0, offset 8 rounds to -0", trim_sample(0, 128, 8), 0);
+    expect_equal("trim 0, offset 9", trim_sample(0, 128, 9), -1);
+    expect_equal("applied offset of -1", applied_offset(-1), -1);
+    expect_equal("applied offset of 4096", applied_offset(4096), 1);
+  endtask
+
+  task automatic test_refs_hand();
+    coef_grp_t coef;
+    int shift_lr[4] = '{-48, -16, 16, 48};
+    coef = set_default(VARIANT_LR).coef;
+    for (int s = 0; s < 4; s++) begin
+      for (int t = 0; t < 4; t++) begin
+        expect_equal($sformatf("LR r(%0d,%0d)", s, t), branch_ref(coef, s, t), $signed(coef.level[t]
+                     ) + shift_lr[s]);
+      end
+    end
+    coef = set_default(VARIANT_SR).coef;
+    expect_equal("SR th(2,0)", threshold(coef, 2, 0), -64);
+    expect_equal("SR th(0,1)", threshold(coef, 0, 1), 0);
+    expect_equal("SR th(3,2)", threshold(coef, 3, 2), 64);
+    coef.feedback = -8'sd128;
+    coef.level[0] = -8'sd128;
+    expect_equal("r(0,0) at the rails", branch_ref(coef, 0, 0), 0);
+    coef.level[3] = 8'sd127;
+    expect_equal("r(0,3) at the rails", branch_ref(coef, 0, 3), 255);
+    expect_equal("r(3,0) at the rails", branch_ref(coef, 3, 0), -255);
+  endtask
+
+  task automatic test_slicer_hand();
+    coef_grp_t coef;
+    int y[];
+    int sym[];
+    int err[];
+    bit flag[];
+    int expected_sym[] = '{1, 2, 0, 1, 2, 3, 1};
+    int expected_err[] = '{32, -31, 32, -31, 32, -31, -2};
+    bit expected_flag[] = '{1, 1, 1, 1, 1, 1, 0};
+    coef = set_default(VARIANT_SR).coef;
+    y = '{0, 1, -64, -63, 64, 65, -34};
+    slicer_block(y, coef, 0, sym, err, flag);
+    for (int k = 0; k < y.size(); k++) begin
+      expect_equal($sformatf("slicer y %0d decision", y[k]), sym[k], expected_sym[k]);
+      expect_equal($sformatf("slicer y %0d error", y[k]), err[k], expected_err[k]);
+      expect_equal($sformatf("slicer y %0d flag", y[k]), flag[k], expected_flag[k]);
+    end
+
+    // The carry selects the threshold set of lane 0
+    coef = set_default(VARIANT_LR).coef;
+    y = '{20};
+    slicer_block(y, coef, 0, sym, err, flag);
+    expect_equal("carry 0, y 20", sym[0], 3);
+    slicer_block(y, coef, 3, sym, err, flag);
+    expect_equal("carry 3, y 20", sym[0], 1);
+  endtask
+
+  task automatic test_decode_hand();
+    ctrl_grp_t ctrl;
+    int sym[] = '{0, 1, 2, 3};
+    bit flag[] = '{0, 1, 0, 0};
+    int bits[];
+    bit rel[];
+    ctrl = ctrl_default(VARIANT_LR);
+    decode_block(sym, flag, ctrl, 0, 1'b0, 1'b1, bits, rel);
+    expect_equal("gray 0", bits[0], 0);
+    expect_equal("gray 1", bits[1], 1);
+    expect_equal("gray 2", bits[2], 3);
+    expect_equal("gray 3", bits[3], 2);
+    expect_equal("reliability lane 1", rel[1], 1);
+    expect_equal("reliability lane 2", rel[2], 0);
+    ctrl.precode_en = 1'b1;
+    decode_block(sym, flag, ctrl, 3, 1'b1, 1'b1, bits, rel);
+    expect_equal("precoded lane 0", bits[0], gray_bits(2'd3));
+    expect_equal("precoded lane 1", bits[1], gray_bits(2'd1));
+    expect_equal("precoded lane 3", bits[3], gray_bits(2'd1));
+    expect_equal("precoded reliability lane 0", rel[0], 1);
+    expect_equal("precoded reliability lane 2", rel[2], 1);
+    expect_equal("precoded reliability lane 3", rel[3], 0);
+    ctrl.precode_en = 1'b0;
+    ctrl.lane_rev   = 1'b1;
+    ctrl.bit_swap   = 1'b1;
+    decode_block(sym, flag, ctrl, 0, 1'b0, 1'b0, bits, rel);
+    expect_equal("reversed and swapped lane 3", bits[3], 0);
+    expect_equal("reversed and swapped lane 2", bits[2], 2);
+    expect_equal("reversed and swapped lane 0", bits[0], 1);
+    expect_equal("no flags in SR", rel[2], 0);
+  endtask
+
+  task automatic test_loop_hand();
+    loop_state_t state;
+    loop_state_t next;
+    set_t set;
+    bit late;
+    bit early;
+    set = set_default(VARIANT_LR);
+    expect_equal("sh(3, 12)", loop_shift(3, 12), 48);
+    expect_equal("sh(-3, 18)", loop_shift(-3, 18), -1);
+    expect_equal("sh(5, 16)", loop_shift(5, 16), 5);
+
+    // Proportional clamp at pmax 64, frequency from ki 22
+    state = '0;
+    next  = loop_step(state, 100000, 1'b1, set, late, early);
+    expect_equal("theta after a large pd", next.theta, 64 << 12);
+    expect_equal("f after a large pd", next.freq, 100000 >>> 6);
+    next = loop_step(next, -100000, 1'b1, set, late, early);
+    expect_equal("early slip", {late, early}, 2'b01);
+    expect_equal("early slip aid", next.freq, (100000 >>> 6) + (-100000 >>> 6) + (32 << 6));
+    expect_equal("theta uses the old f", next.theta, (64 << 12) + (100000 >>> 6) - (64 << 12));
+
+    // Slips and the frequency aid
+    state = '0;
+    state.last_pd = -20'sd3000;
+    next = loop_step(state, 3000, 1'b1, set, late, early);
+    expect_equal("late slip", {late, early}, 2'b10);
+    expect_equal("late slip aid", next.freq, (3000 >>> 6) - (32 << 6));
+    state.last_pd = 20'sd3000;
+    next = loop_step(state, -3000, 1'b0, set, late, early);
+    expect_equal("invalid block has no slip", {late, early}, 2'b00);
+    expect_equal("invalid block keeps the last value", next.last_pd, 3000);
+
+    // Frequency limit
+    state = '0;
+    state.freq = 20'(FREQ_MAX);
+    next = loop_step(state, 1000, 1'b1, set, late, early);
+    expect_equal("f limit", next.freq, FREQ_MAX);
+
+    // Manual mode moves one code the short way round
+    set.ctrl.cdr_manual = 1'b1;
+    set.ctrl.manual_code = 7'd5;
+    state = '0;
+    state.theta = {7'd120, 16'h1234};
+    state.freq = 20'sd777;
+    next = loop_step(state, 5000, 1'b1, set, late, early);
+    expect_equal("manual step up across the wrap", next.theta, {7'd121, 16'h1234});
+    expect_equal("manual holds f", next.freq, 777);
+    state.theta = {7'd5, 16'h0};
+    next = loop_step(state, 0, 1'b1, set, late, early);
+    expect_equal("manual hold", next.theta, {7'd5, 16'h0});
+    state.theta = {7'd9, 16'h0};
+    next = loop_step(state, 0, 1'b1, set, late, early);
+    expect_equal("manual step down", next.theta, {7'd8, 16'h0});
+  endtask
+
+  task automatic test_lock_hand();
+    lock_state_t state;
+    ctrl_grp_t   ctrl;
+    ctrl = ctrl_default(VARIANT_LR);
+    ctrl.lock_window = 4'd2;
+    ctrl.lock_good = 2'd1;
+    state = '0;
+
+    // Two good windows of four cycles raise lock at the end of the second
+    for (int cycle = 0; cycle < 8; cycle++) begin
+      state = lock_step(state, 50, 1'b0, 0, ctrl);
+      expect_equal($sformatf("lock after good cycle %0d", cycle), state.lock, cycle == 7);
+    end
+
+    // A window with mean above lol_pd_thr drops it at its end
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      state = lock_step(state, 1100, 1'b0, 0, ctrl);
+      expect_equal($sformatf("lock after bad cycle %0d", cycle), state.lock, cycle != 3);
+    end
+
+    // Drift from the frequency noted at the window start
+    for (int cycle = 0; cycle < 8; cycle++) state = lock_step(state, 0, 1'b0, 0, ctrl);
+    expect_equal("relocked", state.lock, 1);
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      state = lock_step(state, 0, 1'b0, (cycle == 3) ? 16385 : 0, ctrl);
+    end
+    expect_equal("drift drops lock", state.lock, 0);
+
+    // A slip makes a window neither good nor bad below lol_slips
+    for (int cycle = 0; cycle < 4; cycle++) state = lock_step(state, 0, 1'b0, 0, ctrl);
+    for (int cycle = 0; cycle < 4; cycle++) state = lock_step(state, 0, cycle == 1, 0, ctrl);
+    for (int cycle = 0; cycle < 4; cycle++) state = lock_step(state, 0, 1'b0, 0, ctrl);
+    expect_equal("slip breaks the good run", state.lock, 0);
+  endtask
+
+  task automatic test_agc_hand();
+    agc_state_t state;
+    ctrl_grp_t ctrl;
+    int trimmed[];
+    ctrl = ctrl_default(VARIANT_LR);
+    trimmed = new[32];
+    for (int lane = 0; lane < 32; lane++) trimmed[lane] = (lane % 2 == 1) ? -128 : 3;
+    expect_equal("measure over lanes 0 to 15", agc_measure(trimmed, 1'b1), 8 * 131);
+    expect_equal("measure of an invalid block", agc_measure(trimmed, 1'b0), 0);
+
+    // Window of 4 cycles, mean = M >> 6
+    ctrl.agc_en = 1'b1;
+    ctrl.agc_window = 4'd2;
+    state = agc_reset();
+    for (int cycle = 0; cycle < 4; cycle++) state = agc_step(state, 26 * 64 / 4, ctrl);
+    expect_equal("mean 26 is inside the deadband", state.vga_code, VGA_RESET);
+    for (int cycle = 0; cycle < 4; cycle++) state = agc_step(state, 27 * 64 / 4, ctrl);
+    expect_equal("mean 27 is above 24 + 2", state.vga_code, VGA_RESET - 1);
+    expect_equal("signal detect at mean 27", state.signal_detect, 1);
+    for (int cycle = 0; cycle < 4; cycle++) state = agc_step(state, 22 * 64 / 4, ctrl);
+    expect_equal("mean 22 is inside the deadband", state.vga_code, VGA_RESET - 1);
+    for (int cycle = 0; cycle < 4; cycle++) state = agc_step(state, 4 * 64 / 4, ctrl);
+    expect_equal("mean 4 raises the gain", state.vga_code, VGA_RESET);
+    expect_equal("mean 4 holds signal detect", state.signal_detect, 1);
+    for (int cycle = 0; cycle < 4; cycle++) state = agc_step(state, 64 / 4, ctrl);
+    expect_equal("mean 1 clears signal detect", state.signal_detect, 0);
+    for (int cycle = 0; cycle < 4; cycle++) state = agc_step(state, 6 * 64 / 4, ctrl);
+    expect_equal("mean 6 holds signal detect low", state.signal_detect, 0);
+    ctrl.agc_window = 4'd0;
+    state.vga_code = '0;
+    state = agc_step(state, 2048, ctrl);
+    expect_equal("gain floor", state.vga_code, 0);
+  endtask
+
+  // FFE AGAINST A PLAIN CONVOLUTION
+
+  task automatic test_ffe_conv_one(variant_e variant, int lanes);
+    int   span;
+    int   total;
+    int   stream[];
+    set_t set;
+    span = int'(ffe_span(variant, lanes));
+    total = CONV_BLOCKS * lanes;
+    stream = new[total];
+    set = set_default(variant);
+    for (int ntap = 1; ntap <= int'(ntaps(variant)); ntap++) begin
+      for (int main = 0; main < int'(ntaps(variant)); main++) begin
+        set.shape.ntaps = 5'(ntap);
+        set.shape.main  = 5'(main);
+        for (int j = 0; j < NT_MAX; j++) set.coef.ffe[j] = COEF_W'($urandom);
+        for (int i = 0; i < total; i++) begin
+          stream[i] = ($urandom_range(0, 9) == 0) ? (($urandom_range(0, 1) == 1) ? 127 : -128) :
+              $signed(8'($urandom));
+        end
+
+        // Every block with a full neighbourhood inside the stream
+        for (int block = span; block < CONV_BLOCKS - span; block++) begin
+          int window[];
+          int y[];
+          window = new[(2 * span + 1) * lanes];
+          for (int i = 0; i < window.size(); i++) window[i] = stream[(block-span)*lanes+i];
+          ffe_block(window, lanes, span, set, y);
+          for (int k = 0; k < lanes; k++) begin
+            longint acc;
+            int n;
+            n   = block * lanes + k;
+            acc = 0;
+            for (int j = 0; j < ntap; j++)
+            acc += longint'($signed(set.coef.ffe[j])) * stream[n+main-j];
+            acc = (acc + 32) >>> 6;
+            if (acc > 127) acc = 127;
+            if (acc < -128) acc = -128;
+            checks++;
+            if (y[k] != acc) begin
+              failures.push_back($sformatf(
+                                 "%s LANES %0d N %0d M %0d block %0d lane %0d: %0d, sum %0d",
+                                 variant.name(),
+                                 lanes,
+                                 ntap,
+                                 main,
+                                 block,
+                                 k,
+                                 y[k],
+                                 acc
+                                 ));
+              return;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic test_ffe_conv();
+    test_ffe_conv_one(VARIANT_LR, 16);
+    test_ffe_conv_one(VARIANT_LR, 32);
+    test_ffe_conv_one(VARIANT_SR, 16);
+    test_ffe_conv_one(VARIANT_SR, 32);
+  endtask
+
+  // MLSE
+
+  // Outer symbols +3 and two middle paths (+1, -1... as level indices 1,2 and 2,1) of equal cost
+  function automatic coef_grp_t tie_coef();
+    coef_grp_t coef;
+    coef = set_default(VARIANT_LR).coef;
+    coef.feedback = 8'sd127;  // alpha = 1 is not representable, 127/128 rounds to it here
+    coef.level[0] = -8'sd48;
+    coef.level[1] = -8'sd16;
+    coef.level[2] = 8'sd16;
+    coef.level[3] = 8'sd48;
+    coef.mlse_rel_thr = 8'd4;
+    return coef;
+  endfunction
+
+  task automatic test_mlse_tie();
+    coef_grp_t coef;
+    int y[MLSE_WINDOW];
+    int sym[SUB_BLOCK];
+    bit flag[SUB_BLOCK];
+    int score[SUB_BLOCK][LEVELS];
+    stg_ref_viterbi viterbi;
+    int path[MLSE_WINDOW];
+    int cost;
+    bit disagree;
+    string reason;
+    coef = tie_coef();
+    for (int s = 0; s < 4; s++) begin
+      for (int t = 0; t < 4; t++) begin
+        expect_equal($sformatf("tie r(%0d,%0d)", s, t), branch_ref(coef, s, t), $signed(
+                     coef.level[s]) + $signed(coef.level[t]));
+      end
+    end
+
+    // +3 everywhere except the middle pair at core symbols 5 and 6
+    for (int n = 0; n < MLSE_WINDOW; n++) y[n] = 96;
+    y[SUB_BLOCK+5] = 48;
+    y[SUB_BLOCK+6] = 0;
+    y[SUB_BLOCK+7] = 48;
+    mlse_window(y, coef, sym, flag, score);
+    for (int i = 0; i < SUB_BLOCK; i++) begin
+      expect_equal($sformatf("tie decision %0d", i), sym[i], (i == 5) ? 1 : (i == 6) ? 2 : 3);
+      expect_equal($sformatf("tie flag %0d", i), flag[i], i == 5 || i == 6);
+    end
+    expect_equal("tie score of the first middle symbol, level 1", score[5][1], 32);
+    expect_equal("tie score of the first middle symbol, level 2", score[5][2], 32);
+    expect_equal("tie score of the last +3", score[7][3], 32);
+
+    // The plain Viterbi takes the other path at the same cost
+    viterbi = new();
+    viterbi.load(coef);
+    viterbi.decide(y, path, cost);
+    expect_equal("Viterbi cost", cost, 32);
+    expect_equal("Viterbi middle symbol 1", path[SUB_BLOCK+5], 2);
+    expect_equal("Viterbi middle symbol 2", path[SUB_BLOCK+6], 1);
+    reason = viterbi.check_window(y, coef, sym, flag, disagree);
+    checks++;
+    if (reason != "") failures.push_back({"tie window: ", reason});
+    expect_equal("tie disagreement seen", disagree, 1);
+
+    // As the first core symbol the pair takes the argmin of S, then follows one path
+    for (int n = 0; n < MLSE_WINDOW; n++) y[n] = 96;
+    y[SUB_BLOCK]   = 48;
+    y[SUB_BLOCK+1] = 0;
+    y[SUB_BLOCK+2] = 48;
+    mlse_window(y, coef, sym, flag, score);
+    expect_equal("first core tie decision 0", sym[0], 1);
+    expect_equal("first core tie decision 1", sym[1], 2);
+    expect_equal("first core tie decision 2", sym[2], 3);
+
+    // A saturated window: every metric 63, every score 3024, every decision 0
+    for (int n = 0; n < MLSE_WINDOW; n++) y[n] = 127;
+    coef.level[0] = -8'sd20;
+    coef.level[1] = -8'sd10;
+    coef.level[2] = 8'sd10;
+    coef.level[3] = 8'sd20;
+    coef.feedback = 8'sd64;
+    mlse_window(y, coef, sym, flag, score);
+    for (int i = 0; i < SUB_BLOCK; i++) begin
+      expect_equal($sformatf("rail decision %0d", i), sym[i], 0);
+      expect_equal($sformatf("rail flag %0d", i), flag[i], 1);
+      expect_equal($sformatf("rail score %0d", i), score[i][3], MLSE_WINDOW * BM_MAX);
+    end
+  endtask
+
+  task automatic test_mlse_viterbi();
+    stg_ref_viterbi viterbi;
+    int disagreements;
+    viterbi = new();
+    disagreements = 0;
+    for (int trial = 0; trial < RANDOM_WINDOWS; trial++) begin
+      coef_grp_t coef;
+      int y[MLSE_WINDOW];
+      int sym[SUB_BLOCK];
+      bit flag[SUB_BLOCK];
+      int score[SUB_BLOCK][LEVELS];
+      bit disagree;
+      string reason;
+      int kind;
+      kind = trial % 3;
+      coef = tie_coef();
+      if (kind == 0) begin
+        for (int level = 0; level < 4; level++) coef.level[level] = LEVEL_W'($urandom);
+        coef.feedback = FB_W'($urandom);
+        coef.mlse_rel_thr = 8'($urandom);
+      end
+      for (int n = 0; n < MLSE_WINDOW; n++) begin
+        case (kind)
+          0: y[n] = $signed(8'($urandom));
+          1: y[n] = 16 * $signed(4'($urandom));  // a coarse grid makes ties common
+          default: y[n] = ($urandom_range(0, 1) == 1) ? 127 : -128;
+        endcase
+      end
+      mlse_window(y, coef, sym, flag, score);
+      reason = viterbi.check_window(y, coef, sym, flag, disagree);
+      checks++;
+      if (reason != "") begin
+        failures.push_back($sformatf("random window %0d: %s", trial, reason));
+        return;
+      end
+      if (disagree) disagreements++;
+    end
+    $display("mlse_viterbi: %0d of %0d windows decided another minimum-cost path", disagreements,
+             RANDOM_WINDOWS);
+    checks++;
+    if (disagreements == 0) failures.push_back("no window with two minimum-cost paths was drawn");
+  endtask
+
+  // TOP-LEVEL MODEL SCENARIOS
+
+  task automatic top_check(string name, string reason);
+    checks++;
+    if (reason != "") failures.push_back({name, ": ", reason});
+  endtask
+
+  task automatic test_top_clean();
+    int levels_lr[4] = '{-36, -12, 12, 36};
+    int levels_sr[4] = '{-48, -16, 16, 48};
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16", scenario.run_clean(1'b0, 64, levels_lr));
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_LR) scenario = new();
+      top_check("LR 32 precoded", scenario.run_clean(1'b1, 64, levels_lr));
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_SR) scenario = new();
+      top_check("SR 16 precoded", scenario.run_clean(1'b1, 32, levels_sr));
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_SR) scenario = new();
+      top_check("SR 32", scenario.run_clean(1'b0, 0, levels_sr));
+    end
+  endtask
+
+  task automatic test_top_timing();
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 loop", scenario.run_loop_timing());
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_SR) scenario = new();
+      top_check("SR 32 loop", scenario.run_loop_timing());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_SR) scenario = new();
+      top_check("SR 16 AGC", scenario.run_agc_timing());
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_LR) scenario = new();
+      top_check("LR 32 AGC", scenario.run_agc_timing());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 offset", scenario.run_offset_timing());
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_SR) scenario = new();
+      top_check("SR 32 offset", scenario.run_offset_timing());
+    end
+  endtask
+
+  // TEST SELECTION
+
+  task automatic run(string name);
+    int earlier_failures;
+    earlier_failures = failures.size();
+    checks = 0;
+    case (name)
+      "trim_hand": test_trim_hand();
+      "refs_hand": test_refs_hand();
+      "slicer_hand": test_slicer_hand();
+      "decode_hand": test_decode_hand();
+      "loop_hand": test_loop_hand();
+      "lock_hand": test_lock_hand();
+      "agc_hand": test_agc_hand();
+      "ffe_conv": test_ffe_conv();
+      "mlse_tie": test_mlse_tie();
+      "mlse_viterbi": test_mlse_viterbi();
+      "top_clean": test_top_clean();
+      "top_timing": test_top_timing();
+      default: failures.push_back($sformatf("unknown test %s", name));
+    endcase
+    if (failures.size() == earlier_failures && checks == 0) failures.push_back("no check ran");
+    if (failures.size() == earlier_failures) $display("TEST %s PASSED", name);
+    else $display("TEST %s FAILED: %s", name, failures[earlier_failures]);
+  endtask
+
+  initial begin
+    string name;
+    string names[$];
+    void'($urandom(SEED));
+    if ($value$plusargs("TEST=%s", name) && name != "all") begin
+      names.push_back(name);
+    end else begin
+      names = '{
+          "trim_hand",
+          "refs_hand",
+          "slicer_hand",
+          "decode_hand",
+          "loop_hand",
+          "lock_hand",
+          "agc_hand",
+          "ffe_conv",
+          "mlse_tie",
+          "mlse_viterbi",
+          "top_clean",
+          "top_timing"
+      };
+    end
+    foreach (names[i]) run(names[i]);
+    if (failures.size() != 0) $fatal(1, "%0d check(s) failed", failures.size());
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,34 @@
+// Backward step over one symbol that also keeps the best next state of every state.
+module stg_mlse_survivor
+  import stg_pkg::*;
+#(
+    parameter int unsigned STATES = 4,
+    parameter int unsigned MAT_W  = 6,
+    parameter int unsigned VEC_W  = 11,
+    parameter int unsigned OUT_W  = 11
+) (
+    input logic [STATES-1:0][STATES-1:0][MAT_W-1:0] matrix,  // matrix[s][t]
+    input logic [STATES-1:0][VEC_W-1:0] vector,  // vector[t]
+    output logic [STATES-1:0][OUT_W-1:0] result,  // result[s]
+    output sym_t [STATES-1:0] choice  // choice[s], lowest t on ties
+);
+
+  for (genvar s = 0; s < STATES; s++) begin : g_from
+    logic [STATES-1:0][OUT_W-1:0] through;
+
+    always_comb begin
+      for (int t = 0; t < STATES; t++) begin
+        through[t] = OUT_W'(matrix[s][t]) + OUT_W'(vector[t]);
+      end
+    end
+
+    stg_mlse_argmin4 #(
+        .WIDTH(OUT_W)
+    ) u_argmin (
+        .value  (through),
+        .minimum(result[s]),
+        .index  (choice[s])
+    );
+  end
+
+endmodule

@@ -1,0 +1,169 @@
+// Assertions of the MLSE: valid rule, fixed latency, decision rule and reliability flags.
+module stg_mlse_chk
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160
+) (
+    input logic clk_dsp,
+    input logic rst_dsp_n,
+    input logic in_valid,
+    input logic in_tag,
+    input logic [7:0] threshold,  // mlse_rel_thr of the block in the decision stage
+    input logic out_valid,
+    input logic out_tag,
+    input logic [LANES-1:0][2:0] out_data
+);
+
+  localparam int unsigned STATES = 4;
+  localparam int unsigned SUBS = LANES / SUB_BLOCK;
+  localparam int unsigned DEPTH = LAT_MLSE + 1;  // block b - 1 entered one cycle before b
+
+  // INPUT HISTORY
+  logic [DEPTH:1] valid_history;
+  logic [LAT_MLSE:1] tag_history;
+  int settled;  // cycles since the end of reset
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      valid_history <= '0;
+      tag_history <= '0;
+      settled <= 0;
+    end else begin
+      valid_history <= {valid_history[DEPTH-1:1], in_valid};
+      tag_history   <= {tag_history[LAT_MLSE-1:1], in_tag};
+      if (settled <= DEPTH) begin
+        settled <= settled + 1;
+      end
+    end
+  end
+
+  // BLOCK CONTROL
+  a_reset_valid :
+  assert property (@(posedge clk_dsp) $past(!rst_dsp_n) |-> !out_valid);
+
+  a_valid_rule :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    out_valid == (valid_history[LAT_MLSE-1] && valid_history[LAT_MLSE] && valid_history[DEPTH]));
+
+  a_tag_latency :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    out_valid |-> out_tag == tag_history[LAT_MLSE]);
+
+  // PER SUB-BLOCK
+  for (genvar j = 0; j < SUBS; j++) begin : g_sub_check
+    logic [SUB_BLOCK-1:0][STATES-1:0][PM_W-1:0] score;  // S of the core, stage 10
+    logic [SUB_BLOCK-1:0] tie;  // two S values share the minimum
+    logic [SUB_BLOCK-1:0][PM_W-1:0] spread;  // second smallest minus smallest S
+    logic first_is_argmin;  // the first decision is the lowest index of the smallest S_c0
+    logic [SUB_BLOCK-1:0] follows_map;  // decision k is the survivor of decision k - 1
+    sym_t [SUB_BLOCK-1:0] decided;
+    logic [SUB_BLOCK-1:0] flagged;
+
+    assign score = g_sub[j].u_back.score;
+
+    always_comb begin
+      for (int k = 0; k < SUB_BLOCK; k++) begin
+        decided[k] = out_data[j*SUB_BLOCK+k][1:0];
+        flagged[k] = out_data[j*SUB_BLOCK+k][2];
+      end
+    end
+
+    // Scores sorted by insertion, written independently of the rank cell
+    always_comb begin
+      logic [PM_W-1:0] sorted[STATES];
+      logic [PM_W-1:0] value;
+      int hits;
+      value = '0;
+      hits = 0;
+      spread = '0;
+      tie = '0;
+      for (int k = 0; k < SUB_BLOCK; k++) begin
+        for (int t = 0; t < STATES; t++) begin
+          sorted[t] = score[k][t];
+        end
+        for (int i = 1; i < STATES; i++) begin
+          for (int m = i; m > 0; m--) begin
+            if (sorted[m] < sorted[m-1]) begin
+              value = sorted[m];
+              sorted[m] = sorted[m-1];
+              sorted[m-1] = value;
+            end
+          end
+        end
+        spread[k] = sorted[1] - sorted[0];
+        hits = 0;
+        for (int t = 0; t < STATES; t++) begin
+          if (score[k][t] == sorted[0]) hits++;
+        end
+        tie[k] = hits > 1;
+      end
+    end
+
+    // Values one and two cycles back, lined up with the decision and output stages
+    logic [STATES-1:0][PM_W-1:0] first_score_11;
+    logic [SUB_BLOCK-1:0][PM_W-1:0] spread_11;
+    logic [SUB_BLOCK-1:0][PM_W-1:0] spread_12;
+    logic [7:0] threshold_12;
+    sym_t first_12;
+    sym_t [SUB_BLOCK-1:1][STATES-1:0] step_12;
+
+    always_ff @(posedge clk_dsp) begin
+      first_score_11 <= score[0];
+      spread_11 <= spread;
+      spread_12 <= spread_11;
+      threshold_12 <= threshold;
+      first_12 <= g_sub[j].u_back.first_11;
+      step_12 <= g_sub[j].u_back.step;
+    end
+
+    always_comb begin
+      sym_t first;
+      first = g_sub[j].u_back.first_11;
+      first_is_argmin = 1'b1;
+      for (int t = 0; t < STATES; t++) begin
+        if (first_score_11[t] < first_score_11[first]) first_is_argmin = 1'b0;
+        if ((first_score_11[t] == first_score_11[first]) && (t < int'(first))) begin
+          first_is_argmin = 1'b0;
+        end
+      end
+    end
+
+    always_comb begin
+      follows_map[0] = decided[0] == first_12;
+      for (int k = 1; k < SUB_BLOCK; k++) begin
+        follows_map[k] = decided[k] == step_12[k][decided[k-1]];
+      end
+    end
+
+    a_first_argmin :
+    assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      (settled > LAT_MLSE) |-> first_is_argmin);
+
+    a_decision_path :
+    assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) out_valid |-> &follows_map);
+
+    for (genvar k = 0; k < SUB_BLOCK; k++) begin : g_symbol
+      a_flag_rule :
+      assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+        (settled > LAT_MLSE) |-> flagged[k] == (spread_12[k] < PM_W'(threshold_12)));
+
+      a_tie_flag :
+      assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+        (settled > LAT_MLSE) && tie[k] ##1 (threshold != 0) |=> flagged[k]);
+    end
+  end
+
+endmodule
+
+bind stg_mlse stg_mlse_chk #(
+    .LANES(LANES)
+) u_stg_mlse_chk (
+    .clk_dsp(clk_dsp),
+    .rst_dsp_n(rst_dsp_n),
+    .in_valid(in_blk.valid),
+    .in_tag(in_blk.tag),
+    .threshold(threshold[LAT_MLSE-1]),
+    .out_valid(out_blk.valid),
+    .out_tag(out_blk.tag),
+    .out_data(out_blk.data)
+);
