@@ -443,7 +443,8 @@ where two minimum-cost paths exist. The reliability flag of core symbol n is set
 second-smallest ``S_n(t)`` exceeds the smallest by less than ``mlse_rel_thr`` (equal
 smallest values give a difference of 0).
 
-The hardware uses look-ahead min-plus products of consecutive branch-metric matrices and
+The MLSE reads COEF of block b's set when block b enters it. The hardware uses
+look-ahead min-plus products of consecutive branch-metric matrices and
 prefix maps for the decisions; any association order gives the same integers. The MLSE
 runs continuously in the LR build and waits one block for its lookahead. Its latency, FFE
 output to decisions, is 12 cycles.
