@@ -38,8 +38,13 @@ module stg_mlse_chk
   end
 
   // BLOCK CONTROL
+  // The first edge has no past sample, so the check starts one edge later
+  logic past_known;
+  initial past_known = 1'b0;
+  always @(posedge clk_dsp) past_known <= 1'b1;
+
   a_reset_valid :
-  assert property (@(posedge clk_dsp) $past(!rst_dsp_n) |-> !out_valid);
+  assert property (@(posedge clk_dsp) past_known && $past(!rst_dsp_n) |-> !out_valid);
 
   a_valid_rule :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)

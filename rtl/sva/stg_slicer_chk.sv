@@ -97,8 +97,13 @@ module stg_slicer_chk
   end
 
   // ASSERTIONS
+  // The first edge has no past sample, so the check starts one edge later
+  logic past_known;
+  initial past_known = 1'b0;
+  always @(posedge clk_dsp) past_known <= 1'b1;
+
   a_reset_valid :
-  assert property (@(posedge clk_dsp) $past(!rst_dsp_n) |-> !out_valid);
+  assert property (@(posedge clk_dsp) past_known && $past(!rst_dsp_n) |-> !out_valid);
 
   a_valid_rule :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
