@@ -5,7 +5,7 @@ interface stg_seq_if;
   logic sw_pending;  // a software commit waits for its grant or flip
   logic sw_grant;
   logic sw_abort;  // abort a granted commit that has not flipped
-  logic seq_req;  // sequencer commit, held until seq_done
+  logic seq_req;  // sequencer commit, held until seq_done, low for a cycle before the next
   group_mask_t seq_mask;  // GEAR and MLSE only
   gear_grp_t seq_gear;
   logic seq_mlse_en;

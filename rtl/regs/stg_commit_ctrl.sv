@@ -171,6 +171,7 @@ module stg_commit_ctrl
   logic                        sw_stop;
   logic                        sw_pending;
   logic                        seq_start;
+  logic                        seq_armed_q;  // seq_req seen low since the last seq_done
   logic                        sw_start;
   logic                        copy;
   logic                        flip_now;
@@ -189,7 +190,7 @@ module stg_commit_ctrl
   assign sw_abort = sw_pending && seq.sw_abort && !sw_cancel;
   assign sw_stop = sw_cancel || (sw_waiting && sw_abort);
 
-  assign seq_start = (state_q == COMMIT_IDLE) && seq.seq_req;
+  assign seq_start = (state_q == COMMIT_IDLE) && seq.seq_req && seq_armed_q;
   assign sw_start = (state_q == COMMIT_IDLE) && !seq.seq_req && sw_request && seq.sw_grant &&
       !seq.sw_abort && !apb_rst_flag_sync;
   assign copy = seq_start || sw_start;
@@ -207,6 +208,17 @@ module stg_commit_ctrl
     if (seq_start) begin
       copy_source.mlse.enable = seq.seq_mlse_en;
       copy_source.gear = seq.seq_gear;
+    end
+  end
+
+  // A request still high after its seq_done is the old one, so it must fall before the next
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      seq_armed_q <= 1'b0;
+    end else if (state_q == COMMIT_SEQ_DONE) begin
+      seq_armed_q <= 1'b0;
+    end else if (!seq.seq_req) begin
+      seq_armed_q <= 1'b1;
     end
   end
 

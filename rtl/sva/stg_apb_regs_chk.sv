@@ -13,7 +13,7 @@ module stg_apb_regs_chk
     input logic                         irq,
     // Crossing
     input logic                         apb_rst_flag,
-    input logic                         apb_rst_seen,
+    input logic                         apb_rst_seen_sync,
     input logic                         dsp_rst_flag,
     input logic                         commit_req,
     input group_mask_t                  commit_mask,
@@ -80,7 +80,7 @@ module stg_apb_regs_chk
     irq_expected_q <= |(irq_status & irq_enable);
     ready_q <= ready;
     dsp_rst_flag_q <= dsp_rst_flag;
-    apb_rst_seen_q <= apb_rst_seen;
+    apb_rst_seen_q <= apb_rst_seen_sync;
     commit_ack_q <= commit_ack;
     hist_ack_q <= hist_ack;
     hist_busy_q <= hist_busy;
@@ -198,7 +198,7 @@ bind stg_apb_regs stg_apb_regs_chk u_chk (
     .pslverr(pslverr),
     .irq(irq),
     .apb_rst_flag(cdc.apb_rst_flag),
-    .apb_rst_seen(cdc.apb_rst_seen),
+    .apb_rst_seen_sync(apb_rst_seen_sync),
     .dsp_rst_flag(cdc.dsp_rst_flag),
     .commit_req(cdc.commit_req),
     .commit_mask(cdc.commit_mask),

@@ -8,7 +8,8 @@ module stg_commit_ctrl_chk
     input logic                     apb_rst_flag,
     input logic                     apb_rst_seen,
     input logic                     dsp_rst_flag,
-    input logic                     dsp_rst_seen,
+    input logic                     apb_rst_flag_sync,
+    input logic                     dsp_rst_seen_sync,
     input logic                     commit_req,
     input logic                     commit_ack,
     input logic    [           1:0] commit_result,
@@ -68,7 +69,8 @@ module stg_commit_ctrl_chk
   logic                     hist_req_q;
   logic    [      CMDS-1:0] cmd_req_q;
   logic    [DSP_EVENTS-1:0] clear_req_q;
-  logic                     dsp_rst_seen_q;
+  logic                     dsp_rst_seen_q;  // as synchronized, which the flag acts on
+  logic                     apb_rst_flag_sync_q;
   logic                     commit_ack_q;
   logic    [           1:0] commit_result_q;
   logic                     hist_ack_q;
@@ -96,7 +98,8 @@ module stg_commit_ctrl_chk
     hist_req_q <= hist_req;
     cmd_req_q <= cmd_req;
     clear_req_q <= clear_req;
-    dsp_rst_seen_q <= dsp_rst_seen;
+    dsp_rst_seen_q <= dsp_rst_seen_sync;
+    apb_rst_flag_sync_q <= apb_rst_flag_sync;
     commit_ack_q <= commit_ack;
     commit_result_q <= commit_result;
     hist_ack_q <= hist_ack;
@@ -143,7 +146,7 @@ module stg_commit_ctrl_chk
   a_flag_clear :
   assert property (live_q && $fell(dsp_rst_flag) |-> dsp_rst_seen_q);
   a_seen_rise :
-  assert property (live_q && $rose(apb_rst_seen) |-> apb_rst_flag_q);
+  assert property (live_q && $rose(apb_rst_seen) |-> apb_rst_flag_sync_q);
   a_seen_idle :
   assert property (apb_rst_seen |-> (state == STATE_IDLE) || owner_seq);
 
@@ -298,7 +301,8 @@ bind stg_commit_ctrl stg_commit_ctrl_chk u_chk (
     .apb_rst_flag(cdc.apb_rst_flag),
     .apb_rst_seen(cdc.apb_rst_seen),
     .dsp_rst_flag(cdc.dsp_rst_flag),
-    .dsp_rst_seen(cdc.dsp_rst_seen),
+    .apb_rst_flag_sync(apb_rst_flag_sync),
+    .dsp_rst_seen_sync(dsp_rst_seen_sync),
     .commit_req(cdc.commit_req),
     .commit_ack(cdc.commit_ack),
     .commit_result(cdc.commit_result),
