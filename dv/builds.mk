@@ -43,7 +43,9 @@ $(eval $(call vbuild,top_sr160,stg_top_tb,-GLANES=160 -GVARIANT=1 -Idv/top,$(TOP
 $(eval $(call vbuild,top_lr16,stg_top_tb,-GLANES=16 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr32,stg_top_tb,-GLANES=32 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr160,stg_top_tb,-GLANES=160 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
-TOP_BINARIES := $(foreach b,top_sr32 top_sr160 top_lr16 top_lr32 top_lr160,$(BUILD)/$(b)/Vstg_top_tb)
+$(eval $(call vbuild,ser_lr160,stg_ser_tb,-GLANES=160,$(TOP_LR) $(TB_PKG) dv/top/stg_ser_tb.sv))
+TOP_BINARIES := $(foreach b,top_sr32 top_sr160 top_lr16 top_lr32 top_lr160,$(BUILD)/$(b)/Vstg_top_tb) \
+	$(BUILD)/ser_lr160/Vstg_ser_tb
 
 ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(TOP_BINARIES)
 

@@ -11,6 +11,7 @@ run_one() {
   local name=$1 binary=$2
   shift 2
   local log="$BUILD_DIR/logs/$name.log"
+  set -- "${@//@BUILD@/$BUILD_DIR}"
   if [ ! -x "$BUILD_DIR/$binary" ]; then
     echo "FAIL $name (missing binary $binary)"
     return
