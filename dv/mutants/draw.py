@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults for the mutant table.
 
-Candidate lines of a unit are those where one operator of the fixed list applies.
+Candidate lines of a unit are those where one operator of the fixed list applies;
+loop headers and declarations are left out.
 Lines are drawn with shuf from a seeded random source, control and datapath lines
 separately, and the new rows are appended to the table. Rows already in the table
 are never redrawn, so later draws only add rows.
@@ -35,7 +36,7 @@ CONTROL = re.compile(
     r"valid|tag|req|ack|state|flag|count|rst|lock|busy|pending|flip|epoch|drain|armed|"
     r"ready|abort|grant|done|window|carry|slip|if \(|case"
 )
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|assert|`)")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|assert|for |`)")
 
 
 def mutate(text):
@@ -89,11 +90,14 @@ def main():
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    taken = {line.split("\t")[2] for line in existing[1:]}
-    next_id = len(existing)
     if not existing:
-        existing = ["id\tunit\tlocation\tclass\told\tnew\ttest"]
-        next_id = 1
+        existing = [
+            "# Deliberate test bugs: each row is applied to a copy of the tree, never to the product.",
+            "id\tunit\tlocation\tclass\told\tnew\ttest",
+        ]
+    rows = [line for line in existing if not line.startswith(("#", "id\t"))]
+    taken = {line.split("\t")[2] for line in rows}
+    next_id = len(rows) + 1
 
     for klass, count in (("control", args.control), ("data", args.data)):
         pool = [row for row in candidates(args.files, klass) if row not in taken]

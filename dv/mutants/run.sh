@@ -30,7 +30,7 @@ run_row() {
 export -f run_row
 export MUTANT_BUILD=$build/mutants
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit location class old new test; do
+grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit location class old new test; do
   case "$units" in *" $unit "*) printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$location" "$old" "$new" "$test" ;; esac
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_row "$@"' _ | tee "$report"
 
