@@ -1,0 +1,873 @@
+// REGISTER ACCESS
+task automatic test_reg_access();
+  word_t data;
+  logic slverr;
+  logic [3:0] strobe;
+
+  // Reset values of every mapped word
+  for (int addr = 0; addr < int'(REG_CTRL) + 4 * int'(CTRL_WORDS); addr += 4) begin
+    if (reg_kind(ADDR_W'(addr)) != REG_KIND_UNMAPPED) read_reg(ADDR_W'(addr), data);
+  end
+  read_reg(REG_ID + 12'h3, data);
+  if (data !== ID_VALUE) bench_error("ID with paddr[1:0] set differs");
+
+  // Write and read back with random strobes
+  for (int round = 0; round < 3; round++) begin
+    for (int word = 0; word < BANK_WORDS; word++) begin
+      for (int index = 0; index < 2; index++) begin
+        strobe = (round == 0) ? 4'hf : 4'($urandom);
+        write_reg_strobe(bank_addr(index, word), $urandom, strobe, slverr);
+        read_reg(bank_addr(index, word), data);
+      end
+    end
+    for (int word = 0; word < CTRL_WORDS; word++) begin
+      strobe = (round == 0) ? 4'hf : 4'($urandom);
+      write_reg_strobe(ctrl_addr(word), $urandom, strobe, slverr);
+      read_reg(ctrl_addr(word), data);
+    end
+    write_reg_strobe(REG_IRQ_ENABLE, $urandom, 4'($urandom), slverr);
+    read_reg(REG_IRQ_ENABLE, data);
+    write_reg_strobe(REG_HIST_ADDR, $urandom, (round == 0) ? 4'hf : 4'($urandom), slverr);
+    read_reg(REG_HIST_ADDR, data);
+    wait_hist_done();
+  end
+
+  // Write-only registers read 0
+  read_reg(REG_COMMIT, data);
+  read_reg(REG_CMD, data);
+  write_reg(REG_IRQ_ENABLE, '0);
+endtask
+
+// ERROR RESPONSES
+task automatic test_pslverr();
+  word_t data;
+  word_t earlier;
+  logic slverr;
+  bit bank_select;
+  bit first_bank;
+  logic [ADDR_W-1:0] addr;
+
+  // Unmapped words, read and write, with and without the low address bits
+  for (int word = 0; word < 1024; word++) begin
+    addr = ADDR_W'(4 * word);
+    if (reg_kind(addr) == REG_KIND_UNMAPPED) begin
+      read_reg(addr | ADDR_W'(word % 4), data);
+      write_reg_strobe(addr, $urandom, 4'hf, slverr);
+    end
+  end
+
+  // Read-only registers keep their value
+  for (int word = 0; word < 64; word++) begin
+    addr = ADDR_W'(4 * word);
+    if (reg_kind(addr) == REG_KIND_RO) begin
+      read_reg(addr, earlier);
+      write_reg_strobe(addr, ~earlier, 4'hf, slverr);
+      read_reg(addr, data);
+      if (addr != REG_COMMIT_STATUS && data !== earlier)
+        bench_error($sformatf("read-only 0x%03h changed by a write", addr));
+    end
+  end
+
+  // Empty masks
+  commit_write(5'b00000, 1'b0, slverr);
+  write_reg_strobe(REG_COMMIT, 32'hffff_fee0, 4'hf, slverr);
+  write_reg_strobe(REG_COMMIT, 32'h0000_001f, 4'b1110, slverr);
+
+  // MLSE alone, refused in SR only
+  commit_write(5'b00100, 1'b0, slverr);
+  if ((VARIANT == VARIANT_SR) !== slverr) bench_error("MLSE-only COMMIT outcome wrong");
+  if (!slverr) wait_commit_end(20.0);
+
+  // Active bank, each bank in turn
+  first_bank = free_bank();
+  for (int index = 0; index < 2; index++) begin
+    bank_select = (index == 0) ? first_bank : !first_bank;
+    fill_bank(bank_select);
+    commit_done(5'b00001, bank_select);
+    write_reg_strobe(bank_addr(bank_select, 0), $urandom, 4'hf, slverr);
+    if (slverr !== 1'b1)
+      bench_error($sformatf("write to the active bank %0d accepted", bank_select));
+    commit_write(5'b00010, bank_select, slverr);
+    if (slverr !== 1'b1)
+      bench_error($sformatf("COMMIT of the active bank %0d accepted", bank_select));
+    if (slverr === 1'b0) wait_commit_end(20.0);
+    commit_done(5'b10000, bank_select);
+  end
+
+  // Locks and a commit in flight, held by the sequencer
+  dsp_wait(1);
+  seq.sw_grant = 1'b0;
+  fill_bank(!bank_select);
+  commit_start(5'b10001, !bank_select);
+  dsp_wait(20);
+  write_reg_strobe(bank_addr(!bank_select, 3), $urandom, 4'hf, slverr);
+  if (slverr !== 1'b1) bench_error("write to the locked bank accepted");
+  write_reg_strobe(ctrl_addr(5), $urandom, 4'hf, slverr);
+  if (slverr !== 1'b1) bench_error("write to the locked shadow accepted");
+  commit_write(5'b00010, bank_select, slverr);
+  commit_write(5'b10000, !bank_select, slverr);
+  if (slverr !== 1'b1) bench_error("COMMIT in flight accepted");
+  dsp_wait(1);
+  seq.sw_grant = 1'b1;
+  wait_commit_end(20.0);
+
+  // A CTRL commit locks only the shadow
+  dsp_wait(1);
+  seq.sw_grant = 1'b0;
+  commit_start(5'b10000, !model.active_bank);
+  write_reg_strobe(bank_addr(!model.active_bank, 2), $urandom, 4'hf, slverr);
+  if (slverr !== 1'b0) bench_error("bank write refused during a CTRL-only commit");
+  write_reg_strobe(ctrl_addr(CTRL_ADAPT), $urandom, 4'hf, slverr);
+  dsp_wait(1);
+  seq.sw_grant = 1'b1;
+  wait_commit_end(20.0);
+
+  // DSP domain in reset
+  dsp_wait(1);
+  rst_dsp_n = 1'b0;
+  pclk_wait(6);
+  commit_write(5'b00001, !model.active_bank, slverr);
+  if (slverr !== 1'b1) bench_error("COMMIT accepted in DSP reset");
+  write_reg_strobe(REG_CMD, 32'h1, 4'hf, slverr);
+  if (slverr !== 1'b1) bench_error("CMD accepted in DSP reset");
+  write_reg_strobe(REG_HIST_ADDR, 32'h5, 4'hf, slverr);
+  if (slverr !== 1'b1) bench_error("HIST_ADDR write accepted in DSP reset");
+  dsp_wait(1);
+  rst_dsp_n = 1'b1;
+
+  // Flag handshake pending after each reset
+  wait_ready(5.0);
+  dsp_reset_then_access(4, 1'b1, REG_COMMIT, 32'h1, data, slverr);
+  if (slverr !== 1'b1) bench_error("COMMIT accepted during the DSP flag handshake");
+  dsp_reset_then_access(4, 1'b1, REG_CMD, 32'h1, data, slverr);
+  if (slverr !== 1'b1) bench_error("CMD accepted during the DSP flag handshake");
+  wait_ready(5.0);
+  apb_reset_then_access(2, 1'b1, REG_COMMIT, 32'h1, data, slverr);
+  if (slverr !== 1'b1) bench_error("COMMIT accepted during the APB flag handshake");
+  apb_reset_then_access(3, 1'b1, REG_HIST_ADDR, 32'h7, data, slverr);
+  if (slverr !== 1'b1) bench_error("HIST_ADDR write accepted during the APB flag handshake");
+  wait_ready(5.0);
+  commit_done(5'b00001, free_bank());
+endtask
+
+// COMMITS OF EVERY GROUP MASK
+task automatic test_commit_groups();
+  bit bank_select;
+  logic slverr;
+  word_t data;
+  int accepted;
+  int flips;
+  set_epoch(4);
+  flips = model.flip_count;
+  accepted = 0;
+  upd_rate = 30;
+  upd_stale = 10;
+  for (int mask = 1; mask < (1 << GROUPS); mask++) begin
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    fill_shadow(4 + $urandom_range(1));
+    commit_write(GROUPS'(mask), bank_select, slverr);
+    if (slverr === 1'b0) begin
+      accepted++;
+      wait_commit_end(50.0);
+      if (model.result != RESULT_DONE) bench_error($sformatf("mask 0x%02h not DONE", mask));
+      read_reg(REG_IRQ_STATUS, data);
+      if (!data[EV_COMMIT]) bench_error("IRQ_STATUS.COMMIT not set after a commit");
+      write_reg(REG_IRQ_STATUS, 32'(1 << EV_COMMIT));
+    end
+  end
+  upd_rate = 0;
+  dsp_wait(4);
+  if (model.flip_count - flips != accepted)
+    bench_error($sformatf("%0d flips for %0d commits", model.flip_count - flips, accepted));
+  if (accepted != ((VARIANT == VARIANT_SR) ? 30 : 31))
+    bench_error($sformatf("%0d commits accepted", accepted));
+endtask
+
+// DRAIN
+task automatic test_drain();
+  word_t data;
+  realtime busy_low;
+  bit bank_select;
+  set_epoch(4);
+  for (int round = 0; round < 4; round++) begin
+    upd_rate = 100;
+    upd_stale = (round % 2) ? 60 : 5;
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    commit_start(5'b01011, bank_select);
+    busy_low = 0;
+    for (int count = 0; count < 2000 && busy_low == 0; count++) begin
+      read_reg(REG_COMMIT_STATUS, data);
+      if (!data[0]) busy_low = $realtime;
+    end
+    if (!last_commit.flipped) bench_error("commit not flipped at the end of busy");
+    else begin
+      if (commit_ack_rise < last_commit.flip_time + (DRAIN_CYCLES - 0.5) * DSP_PERIOD)
+        bench_error($sformatf(
+                    "acknowledge %0.1f DSP cycles after the flip",
+                    (commit_ack_rise - last_commit.flip_time) / DSP_PERIOD
+                    ));
+      if (busy_low > last_commit.flip_time + (DRAIN_CYCLES + 12) * DSP_PERIOD + 12 * APB_PERIOD)
+        bench_error($sformatf(
+                    "busy low %0.1f DSP cycles after the flip",
+                    (busy_low - last_commit.flip_time) / DSP_PERIOD
+                    ));
+    end
+    if (model.result != RESULT_DONE) bench_error("drain commit not DONE");
+  end
+  upd_rate = 0;
+endtask
+
+// TWO COMMITS BACK TO BACK
+task automatic test_back_to_back();
+  logic slverr;
+  int refused;
+  stg_ctl_commit first;
+  bit bank_select;
+  set_epoch(5);
+  for (int round = 0; round < 3; round++) begin
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    fill_bank(!bank_select);
+    commit_start(5'b00011, bank_select);
+    first   = last_commit;
+    refused = 0;
+    do begin
+      commit_write(5'b00001, !bank_select, slverr);
+      if (slverr) refused++;
+    end while (slverr && refused < 5000);
+    if (refused == 0) bench_error("second COMMIT accepted at once");
+    if (!first.flipped) bench_error("second COMMIT accepted before the first flipped");
+    wait_commit_end(50.0);
+    if (model.result != RESULT_DONE) bench_error("second commit not DONE");
+    if (first.flip_cycle >= last_commit.flip_cycle) bench_error("commits flipped out of order");
+
+    // Same bank again right after: now active
+    commit_write(5'b00001, !bank_select, slverr);
+    if (slverr !== 1'b1) bench_error("COMMIT of the just activated bank accepted");
+  end
+endtask
+
+// ADAPTATION UPDATES AT THE FLIP
+task automatic test_upd_flip();
+  group_mask_t masks[8];
+  bit bank_select;
+  masks = '{5'b00001, 5'b00011, 5'b00010, 5'b10000, 5'b01000, 5'b10001, 5'b00001, 5'b11111};
+  set_epoch(4);
+  upd_rate  = 100;
+  upd_stale = 20;
+  foreach (masks[index]) begin
+    bank_select = free_bank();
+    upd_focus   = $urandom_range(ntaps(VARIANT) - 1);
+    fill_bank(bank_select);
+    fill_shadow(4);
+    commit_done(masks[index], bank_select);
+  end
+  upd_rate  = 0;
+  upd_focus = -1;
+  dsp_wait(2);
+  if (model.kept_updates == 0) bench_error("no update kept");
+  if (model.stale_updates == 0) bench_error("no stale update");
+  if (model.flip_updates == 0) bench_error("no update on a flip edge");
+  if (committed_tap_updates == 0) bench_error("no update to a tap being committed");
+endtask
+
+// APB RESET OVER THE COPY
+task automatic test_apb_reset_copy();
+  int overlaps;
+  realtime reset_start;
+  realtime reset_end;
+  stg_ctl_commit record;
+  bit bank_select;
+  overlaps = 0;
+  for (int round = 0; round < 12; round++) begin
+    wait_epoch_phase(8, 8, 40);
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    commit_start(5'b00011, bank_select);
+    record = last_commit;
+    wait_request_seen(50);
+    repeat (round % 6) @(posedge clk_dsp);
+    @(posedge pclk);
+    reset_start = $realtime;
+    apb.presetn <= 1'b0;
+    repeat (1 + round / 6) @(posedge pclk);
+    apb.presetn <= 1'b1;
+    reset_end = $realtime + APB_PERIOD;
+    dsp_wait(600);
+    if (record.flipped)
+      bench_error($sformatf("commit flipped after an APB reset (round %0d)", round));
+    if (record.copy_cycle >= 0 && record.copy_time >= reset_start &&
+        record.copy_time <= reset_end + DSP_PERIOD)
+      overlaps++;
+    wait_ready(5.0);
+  end
+  if (overlaps == 0) bench_error("no APB reset overlapped a copy");
+  commit_done(5'b00001, free_bank());
+endtask
+
+// DSP RESET ALONE
+task automatic test_dsp_reset(bit mid_commit);
+  word_t data;
+  logic slverr;
+  bit bank_select;
+  stg_ctl_commit record;
+  for (int round = 0; round < 6; round++) begin
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    commit_start(5'b00001, bank_select);
+    record = last_commit;
+    if (!mid_commit) wait_commit_end(50.0);
+    else if (round % 2) begin
+      wait_flipped(record, 2000);
+      dsp_wait(5);
+    end else begin
+      wait_request_seen(50);
+      dsp_wait(20);
+    end
+    case (round / 2)
+      0: begin
+        dsp_reset_then_access(10, 1'b1, REG_COMMIT, 32'h1 | (32'(!bank_select) << 8), data, slverr);
+        if (slverr !== 1'b1) bench_error("COMMIT accepted in the first cycle after a DSP reset");
+      end
+      1: begin
+        dsp_reset_then_access(10, 1'b0, REG_COMMIT_STATUS, '0, data, slverr);
+        expect_status(data, 1'b0, mid_commit ? RESULT_ABORTED : RESULT_DONE, 1'b0, 1'b0,
+                      "first cycle after a DSP reset");
+      end
+      default: begin
+        dsp_reset_then_access(10, 1'b1, bank_addr(bank_select, 0), 32'h0000_0155, data, slverr);
+        if (slverr !== 1'b0) bench_error("bank write refused in the first cycle after a DSP reset");
+        model.bank[bank_select][0] = 32'h0000_0155 & bank_field_mask(VARIANT) [0];
+      end
+    endcase
+    if (mid_commit && record.flipped && round % 2 == 0) bench_error("aborted commit flipped");
+
+    // Status after the handshake; banks keep their contents
+    wait_ready(5.0);
+    read_reg(REG_COMMIT_STATUS, data);
+    expect_status(data, 1'b0, mid_commit ? RESULT_ABORTED : RESULT_DONE, 1'b0, 1'b1,
+                  "after a DSP reset");
+    for (int word = 0; word < BANK_WORDS; word++) read_reg(bank_addr(bank_select, word), data);
+    commit_done(5'b00001, bank_select);
+  end
+endtask
+
+// APB RESET ALONE
+task automatic test_apb_reset(bit mid_commit);
+  word_t data;
+  logic slverr;
+  bit bank_select;
+  stg_ctl_commit record;
+  realtime seen_before;
+  for (int round = 0; round < 6; round++) begin
+    wait_epoch_phase(8, 8, 40);
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    commit_start(5'b00011, bank_select);
+    record = last_commit;
+    if (!mid_commit) wait_commit_end(50.0);
+    else if (round % 2) begin
+      wait_flipped(record, 2000);
+      dsp_wait(3);
+    end else begin
+      wait_request_seen(50);
+      dsp_wait(20);
+    end
+    seen_before = apb_seen_rise;
+    case (round / 2)
+      0: begin
+        apb_reset_then_access(3, 1'b1, REG_COMMIT, 32'h1, data, slverr);
+        if (slverr !== 1'b1) bench_error("COMMIT accepted in the first cycle after an APB reset");
+      end
+      1: begin
+        apb_reset_then_access(3, 1'b0, REG_COMMIT_STATUS, '0, data, slverr);
+        if (data !== '0)
+          bench_error($sformatf("COMMIT_STATUS 0x%08h in the first cycle after an APB reset", data
+                      ));
+      end
+      default: begin
+        apb_reset_then_access(3, 1'b1, bank_addr(bank_select, 1), 32'h0000_01aa, data, slverr);
+        if (slverr !== 1'b0)
+          bench_error("bank write refused in the first cycle after an APB reset");
+        model.bank[bank_select][1] = 32'h0000_01aa & bank_field_mask(VARIANT) [1];
+      end
+    endcase
+    wait_ready(5.0);
+    if (mid_commit && round % 2) begin
+      // The flag is acknowledged only after the drain of the flipped commit
+      if (apb_seen_rise == seen_before) bench_error("apb_rst_seen never rose");
+      else if (apb_seen_rise < record.flip_time + DRAIN_CYCLES * DSP_PERIOD)
+        bench_error("APB reset acknowledged before the drain ended");
+    end
+    dsp_wait(600);
+    if (mid_commit && round % 2 == 0 && record.flipped) bench_error("cancelled commit flipped");
+    read_reg(REG_COMMIT_STATUS, data);
+    expect_status(data, 1'b0, RESULT_NONE, 1'b0, 1'b1, "after an APB reset");
+    for (int word = 0; word < BANK_WORDS; word++) read_reg(bank_addr(bank_select, word), data);
+    fill_bank(bank_select);
+    commit_done(5'b00001, bank_select);
+  end
+endtask
+
+// COMMIT WITH PCLK STOPPED
+task automatic test_pclk_stop_commit();
+  realtime stopped;
+  bit bank_select;
+  set_epoch(6);
+  for (int round = 0; round < 3; round++) begin
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    commit_start(5'b01001, bank_select);
+    pclk_run = 1'b0;
+    stopped  = $realtime;
+    wait_flipped(last_commit, 3000);
+    if (last_commit.flip_time < stopped) bench_error("flip before pclk stopped");
+    dsp_wait(DRAIN_CYCLES + 40 + 50 * round);
+    if (cdc.commit_ack !== 1'b1 || cdc.commit_result !== RESULT_DONE)
+      bench_error("commit not acknowledged DONE while pclk is stopped");
+    pclk_run = 1'b1;
+    wait_commit_end(20.0);
+    if (model.result != RESULT_DONE) bench_error("commit not DONE after pclk returned");
+  end
+endtask
+
+// EVENTS WITH PCLK STOPPED
+task automatic test_pclk_stop_events();
+  word_t data;
+  logic [EVENTS-1:0] expected;
+  expected = (1 << EV_LOS) | (1 << EV_PRBS);
+  write_reg(REG_IRQ_ENABLE, 32'(expected));
+  read_reg(REG_IRQ_STATUS, data);
+  if (data != 0 || irq !== 1'b0) bench_error("interrupt pending before the events");
+  pclk_run = 1'b0;
+  dsp_wait(10);
+  pulse_event(EV_LOS - 1);
+  dsp_wait(30);
+  pulse_event(EV_PRBS - 1);
+  dsp_wait(30);
+  pulse_event(EV_LOS - 1);
+  dsp_wait(200);
+  if (irq !== 1'b0) bench_error("irq changed while pclk is stopped");
+  pclk_run = 1'b1;
+  pclk_wait(10);
+  if (irq !== 1'b1) bench_error("irq not raised when pclk returned");
+  read_reg(REG_IRQ_STATUS, data);
+  if (data[EVENTS-1:0] !== expected)
+    bench_error($sformatf("IRQ_STATUS 0x%02h, expected 0x%02h", data[EVENTS-1:0], expected));
+  write_reg(REG_IRQ_STATUS, 32'(expected));
+  wait_clear_done(EV_LOS - 1);
+  wait_clear_done(EV_PRBS - 1);
+  read_reg(REG_IRQ_STATUS, data);
+  if (data[EVENTS-1:0] !== 0) bench_error("IRQ_STATUS not cleared");
+  if (cdc.event_level[EV_LOS-1] !== 1'b0 || cdc.event_level[EV_PRBS-1] !== 1'b0)
+    bench_error("DSP sticky events not cleared");
+  pclk_wait(2);
+  if (irq !== 1'b0) bench_error("irq still high after the clear");
+endtask
+
+// INTERRUPT SET AND CLEAR ON ONE CYCLE
+task automatic test_irq_set_clear();
+  word_t data;
+  int dsp_hits;
+  int apb_hits;
+  longint pulse_edge;
+  longint ack_edge;
+  longint write_edge;
+  int rises;
+  bit fell_after;
+  write_reg(REG_IRQ_ENABLE, 32'h7e);
+
+  // DSP side: event pulse around the edge where the clear arrives
+  dsp_hits = 0;
+  for (int round = 0; round < 16; round++) begin
+    pulse_event(EV_LOS - 1);
+    pclk_wait(8);
+    read_reg(REG_IRQ_STATUS, data);
+    if (!data[EV_LOS]) bench_error("LOS not set");
+    fork
+      write_reg(REG_IRQ_STATUS, 32'(1 << EV_LOS));
+      begin
+        while (cdc.clear_req[EV_LOS-1] !== 1'b1) @(negedge clk_dsp);
+        repeat (round % 8) @(posedge clk_dsp);
+        #(REQUEST_SKEW);
+        pulse_event(EV_LOS - 1);
+      end
+    join
+    wait_clear_done(EV_LOS - 1);
+    pulse_edge = event_edges[EV_LOS-1][$];
+    ack_edge   = clear_ack_rise_edges[EV_LOS-1].size() ? clear_ack_rise_edges[EV_LOS-1][$] : -1;
+    fell_after = 0;
+    foreach (level_fall_edges[EV_LOS-1][index]) begin
+      if (level_fall_edges[EV_LOS-1][index] > pulse_edge) fell_after = 1;
+    end
+    read_reg(REG_IRQ_STATUS, data);
+    if (!fell_after && !data[EV_LOS])
+      bench_error(
+          $sformatf(
+          "event at DSP edge %0d lost to the clear acknowledged at %0d", pulse_edge, ack_edge));
+    if (ack_edge >= 0 && pulse_edge >= ack_edge - 1 && pulse_edge <= ack_edge + 1) dsp_hits++;
+    if (data[EV_LOS]) begin
+      write_reg(REG_IRQ_STATUS, 32'(1 << EV_LOS));
+      wait_clear_done(EV_LOS - 1);
+    end
+  end
+  if (dsp_hits == 0) bench_error("no event pulse met the clear edge");
+
+  // APB side: W1C on the cycle the bit is raised
+  apb_hits = 0;
+  for (int round = 0; round < 30; round++) begin
+    read_reg(REG_IRQ_STATUS, data);
+    if (data[EV_PRBS]) bench_error("PRBS set before the round");
+    rises = irq_rise_pclk.size();
+    fork
+      pulse_event(EV_PRBS - 1);
+      begin
+        pclk_wait(round % 10);
+        write_reg(REG_IRQ_STATUS, 32'(1 << EV_PRBS));
+      end
+    join
+    write_edge = write_edges[$];
+    wait_clear_done(EV_PRBS - 1);
+    read_reg(REG_IRQ_STATUS, data);
+    if (irq_rise_pclk.size() > rises && write_edge == irq_rise_pclk[rises] - 1) begin
+      apb_hits++;
+      if (!data[EV_PRBS]) bench_error("W1C on the cycle PRBS was raised cleared it");
+      if (irq !== 1'b1) bench_error("irq low after the set won over the clear");
+    end
+    if (data[EV_PRBS]) begin
+      write_reg(REG_IRQ_STATUS, 32'(1 << EV_PRBS));
+      wait_clear_done(EV_PRBS - 1);
+    end
+  end
+  if (apb_hits == 0) bench_error("no W1C met the cycle its bit was raised");
+endtask
+
+// SNAPSHOT
+task automatic test_snapshot();
+  logic [31:0] first;
+  logic [31:0] last;
+  logic [31:0] count;
+  logic [31:0] again;
+  word_t data;
+  for (int round = 0; round < 4; round++) begin
+    first = status_count;
+    write_reg(REG_CMD, 32'(1 << CMD_SNAPSHOT));
+    if (round == 2) begin
+      pclk_run = 1'b0;
+      dsp_wait(100);
+      pclk_run = 1'b1;
+    end
+    wait_cmd_idle(CMD_SNAPSHOT);
+    last = status_count;
+    read_reg(REG_CMD_STATUS, data);
+    if (!data[8]) bench_error("CMD_STATUS does not show the completed snapshot");
+    read_snapshot(count);
+    if (count < first || count > last)
+      bench_error($sformatf(
+                  "snapshot of count %0d outside the window %0d to %0d", count, first, last));
+    model.snap_state = 1;
+    model.snap_count = count;
+    dsp_wait(40);
+    read_snapshot(again);
+    if (again !== count) bench_error("snapshot registers changed without a snapshot");
+  end
+endtask
+
+// COMMANDS
+task automatic test_cmd();
+  logic slverr;
+  int   earlier[CMDS];
+  for (int command = 0; command < CMDS; command++) begin
+    earlier = cmd_pulses;
+    write_reg(REG_CMD, 32'(1 << command));
+    write_reg_strobe(REG_CMD, 32'(1 << command), 4'hf, slverr);
+    if (slverr !== 1'b1) bench_error($sformatf("CMD %0d accepted while busy", command));
+    wait_cmd_idle(command);
+    dsp_wait(4);
+    if (command != CMD_SNAPSHOT && cmd_pulses[command] != earlier[command] + 1)
+      bench_error($sformatf(
+                  "command %0d gave %0d pulses", command, cmd_pulses[command] - earlier[command]));
+  end
+  earlier = cmd_pulses;
+  write_reg(REG_CMD, 32'h1d);
+  write_reg(REG_CMD, 32'h0);
+  for (int command = 0; command < CMDS; command++) wait_cmd_idle(command);
+  dsp_wait(4);
+  for (int command = 0; command < CMDS; command++) begin
+    if (command != CMD_SNAPSHOT && cmd_pulses[command] != earlier[command] + 1)
+      bench_error(
+          $sformatf(
+          "command %0d gave %0d pulses in a group", command, cmd_pulses[command] - earlier[command]
+          ));
+  end
+
+  // Strobe 0 counts as no command
+  earlier = cmd_pulses;
+  write_reg_strobe(REG_CMD, 32'h1f, 4'b1110, slverr);
+  dsp_wait(30);
+  if (cmd_pulses != earlier) bench_error("CMD with byte 0 not strobed started a command");
+endtask
+
+// HISTOGRAM READOUT
+task automatic test_hist();
+  logic slverr;
+  word_t data;
+  logic [8:0] bin;
+  for (int round = 0; round < 8; round++) begin
+    hist_latency = 1 + round % 3;
+    bin = 9'($urandom);
+    write_reg(REG_HIST_ADDR, 32'(bin));
+    write_reg_strobe(REG_HIST_ADDR, 32'(~bin), 4'hf, slverr);
+    if (slverr !== 1'b1) bench_error("HIST_ADDR write accepted while a read is busy");
+    wait_hist_done();
+    if (hist_request_addr !== bin)
+      bench_error($sformatf("RAM read of bin %0d for HIST_ADDR %0d", hist_request_addr, bin));
+    read_reg(REG_HIST_ADDR, data);
+  end
+  hist_latency = 1;
+endtask
+
+// DSP RESET WITH A COMMIT IN FLIGHT
+task automatic test_dsp_reset_inflight();
+  word_t data;
+  bit bank_select;
+  stg_ctl_commit record;
+  for (int round = 0; round < 6; round++) begin
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    commit_start(5'b00001, bank_select);
+    record = last_commit;
+    wait_request_seen(50);
+    if (round >= 4) begin
+      wait_flipped(record, 2000);
+      dsp_wait(2 + round);
+    end else dsp_wait(3 + 7 * round);
+    if (round % 2 == 0) pclk_run = 1'b0;
+    dsp_reset_pulse(1);
+    dsp_wait(600);
+    pclk_run = 1'b1;
+    if (record.flipped && round < 4) bench_error("commit flipped after a DSP reset");
+    wait_commit_end(20.0);
+    if (model.result != RESULT_ABORTED) bench_error("commit not ABORTED after a DSP reset");
+    read_reg(REG_COMMIT_STATUS, data);
+    if (data[3]) bench_error("a bank is active after a DSP reset");
+    wait_ready(5.0);
+    commit_done(5'b00001, bank_select);
+  end
+endtask
+
+// APB RESET WITH A COPY WAITING FOR A FAR BOUNDARY
+task automatic test_apb_reset_far_epoch();
+  logic slverr;
+  stg_ctl_commit first;
+  int tries;
+  bit bank_select;
+  fill_shadow(15);
+  commit_done(5'b10000, 1'b0);
+  bank_select = free_bank();
+  fill_bank(bank_select);
+  commit_start(5'b00001, bank_select);
+  first = last_commit;
+  wait_copied(first, 200);
+  dsp_wait(COPY_WAIT + 4);
+  apb_reset_pulse(1);
+  wait_ready(5.0);
+  bank_select = $urandom_range(1);
+  fill_bank(bank_select);
+  tries = 0;
+  do begin
+    commit_write(5'b00001, bank_select, slverr);
+    tries++;
+  end while (slverr && tries < 50);
+  if (slverr) bench_error("COMMIT after the APB reset refused while ready");
+  wait_commit_end(250.0);
+  if (first.flipped) bench_error("commit cancelled by the APB reset flipped");
+  if (model.result != RESULT_DONE) bench_error("commit after the APB reset not DONE");
+endtask
+
+// SEQUENCER PORT
+task automatic test_seq_grant();
+  word_t data;
+  set_epoch(4);
+  for (int round = 0; round < 3; round++) begin
+    dsp_wait(1);
+    seq.sw_grant = 1'b0;
+    fill_bank(free_bank());
+    commit_start(5'b00001, free_bank());
+    dsp_wait(200);
+    if (last_commit.flipped) bench_error("commit flipped without a grant");
+    if (seq.sw_pending !== 1'b1) bench_error("sw_pending low while a commit waits");
+    seq.sw_grant = 1'b1;
+    wait_commit_end(20.0);
+    if (model.result != RESULT_DONE) bench_error("granted commit not DONE");
+    dsp_wait(4);
+    if (seq.sw_pending !== 1'b0) bench_error("sw_pending high with no commit");
+  end
+endtask
+
+task automatic test_seq_abort();
+  for (int round = 0; round < 4; round++) begin
+    wait_epoch_phase(8, 8, 40);
+    fill_bank(free_bank());
+    commit_start(5'b00011, free_bank());
+    wait_request_seen(50);
+    if (round % 2) wait_copied(last_commit, 100);
+    else dsp_wait(1);
+    dsp_wait(3);
+    seq.sw_abort = 1'b1;
+    model.sequencer_abort();
+    dsp_wait(1);
+    seq.sw_abort = 1'b0;
+    wait_commit_end(20.0);
+    if (model.result != RESULT_ABORTED) bench_error("commit not ABORTED by the sequencer");
+    if (last_commit.flipped) bench_error("aborted commit flipped");
+    commit_done(5'b00001, free_bank());
+  end
+endtask
+
+task automatic test_seq_commit();
+  stg_ctl_commit record;
+  gear_grp_t gear;
+  longint done_edge;
+  int done_count;
+  set_epoch(4);
+  for (int round = 0; round < 3; round++) begin
+    gear = gear_grp_t'({$urandom, $urandom});
+    dsp_wait(1);
+    seq.sw_grant = 1'b0;
+    seq.seq_mask = (VARIANT == VARIANT_LR && round == 1) ? 5'b01100 : 5'b01000;
+    seq.seq_gear = gear;
+    seq.seq_mlse_en = 1'b1;
+    seq.seq_req = 1'b1;
+    record = model.sequencer_commit(seq.seq_mask, gear, 1'b1);
+    done_count = seq_done_edges.size();
+
+    // A software commit waits for the sequencer
+    if (round == 2) begin
+      fill_bank(free_bank());
+      commit_start(5'b00001, free_bank());
+    end
+    for (int count = 0; count < 2000 && seq_done_edges.size() == done_count; count++) dsp_wait(1);
+    if (seq_done_edges.size() != done_count + 1) bench_error("seq_done not one pulse");
+    if (!record.flipped) bench_error("sequencer commit did not flip");
+    else if (seq_done_edges.size() > done_count) begin
+      done_edge = seq_done_edges[done_count];
+      if (done_edge < record.flip_cycle + DRAIN_CYCLES) bench_error("seq_done before the drain");
+    end
+    seq.seq_req  = 1'b0;
+    record.ended = 1;
+    dsp_wait(2);
+    seq.sw_grant = 1'b1;
+    if (round == 2) begin
+      wait_commit_end(20.0);
+      if (model.result != RESULT_DONE) bench_error("software commit after the sequencer not DONE");
+    end
+  end
+endtask
+
+// RANDOM TRAFFIC
+task automatic test_random();
+  int steps;
+  int choice;
+  word_t data;
+  logic slverr;
+  logic [ADDR_W-1:0] addr;
+  logic [31:0] count;
+  if (!$value$plusargs("STEPS=%d", steps)) steps = 400;
+  set_epoch(4);
+  upd_rate  = 20;
+  upd_stale = 10;
+  for (int step = 0; step < steps; step++) begin
+    choice = $urandom_range(99);
+    if (trace) $display("[%0t] random step %0d choice %0d", $realtime, step, choice);
+    if (choice < 22) begin
+      addr = ($urandom_range(3) == 0) ? ADDR_W'($urandom) : ADDR_W'(4 * $urandom_range(160));
+      if (is_snap_addr({addr[ADDR_W-1:2], 2'b00}) && model.snap_state == 2) read_reg(REG_ID, data);
+      else read_reg(addr, data);
+    end else if (choice < 42) begin
+      addr = ($urandom_range(2) == 0) ? ctrl_addr($urandom_range(CTRL_WORDS - 1)) :
+          bank_addr($urandom_range(1), $urandom_range(BANK_WORDS - 1));
+      data = $urandom;
+      if (addr == ctrl_addr(CTRL_EPOCH)) data[3:0] = 4'(4 + $urandom_range(2));
+      write_reg_strobe(addr, data, 4'($urandom), slverr);
+    end else if (choice < 52) begin
+      read_reg(REG_COMMIT_STATUS, data);
+      commit_write(GROUPS'($urandom_range(1, 31)), ($urandom_range(3
+                   ) == 0) ? 1'($urandom) : free_bank(), slverr);
+    end else if (choice < 56) begin
+      write_reg(($urandom_range(1) == 0) ? REG_IRQ_ENABLE : REG_IRQ_STATUS, $urandom);
+    end else if (choice < 60) begin
+      write_reg_strobe(REG_CMD, 32'($urandom_range(31)) & ~32'(1 << CMD_SNAPSHOT), 4'hf, slverr);
+    end else if (choice < 63) begin
+      write_reg_strobe(REG_HIST_ADDR, $urandom, 4'hf, slverr);
+    end else if (choice < 72) begin
+      dsp_wait($urandom_range(1, 300));
+    end else if (choice < 75) begin
+      apb_reset_pulse($urandom_range(1, 4));
+      hist_busy_possible = 0;
+    end else if (choice < 78) begin
+      dsp_reset_pulse($urandom_range(1, 12));
+    end else if (choice < 82) begin
+      pclk_run = 1'b0;
+      for (int count = $urandom_range(2); count >= 0; count--) begin
+        dsp_wait($urandom_range(10, 150));
+        pulse_event($urandom_range(DSP_EVENTS - 1));
+      end
+      pclk_run = 1'b1;
+    end else if (choice < 88) begin
+      pulse_event($urandom_range(DSP_EVENTS - 1));
+    end else if (choice < 96) begin
+      read_reg(REG_COMMIT_STATUS, data);
+    end else if (model.snap_state != 2 && model.ready_sure()) begin
+      write_reg_strobe(REG_CMD, 32'(1 << CMD_SNAPSHOT), 4'hf, slverr);
+      if (slverr === 1'b0) begin
+        wait_cmd_idle(CMD_SNAPSHOT);
+        read_snapshot(count);
+        model.snap_state = 1;
+        model.snap_count = count;
+      end
+    end
+  end
+
+  // Settle, then one commit must still complete
+  upd_rate = 0;
+  pclk_run = 1'b1;
+  dsp_wait(1000);
+  wait_ready(10.0);
+  wait_commit_end(250.0);
+  fill_bank(free_bank());
+  commit_done(5'b00001, free_bank());
+  $display("random: %0d commits done, %0d aborted, %0d flips", model.done_count,
+           model.aborted_count, model.flip_count);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "reg_access": test_reg_access();
+    "pslverr": test_pslverr();
+    "commit_groups": test_commit_groups();
+    "drain": test_drain();
+    "back_to_back": test_back_to_back();
+    "upd_flip": test_upd_flip();
+    "apb_reset_copy": test_apb_reset_copy();
+    "dsp_reset_done": test_dsp_reset(1'b0);
+    "dsp_reset_mid": test_dsp_reset(1'b1);
+    "apb_reset_done": test_apb_reset(1'b0);
+    "apb_reset_mid": test_apb_reset(1'b1);
+    "pclk_stop_commit": test_pclk_stop_commit();
+    "pclk_stop_events": test_pclk_stop_events();
+    "irq_set_clear": test_irq_set_clear();
+    "snapshot": test_snapshot();
+    "cmd": test_cmd();
+    "hist": test_hist();
+    "dsp_reset_inflight": test_dsp_reset_inflight();
+    "apb_reset_far_epoch": test_apb_reset_far_epoch();
+    "seq_grant": test_seq_grant();
+    "seq_abort": test_seq_abort();
+    "seq_commit": test_seq_commit();
+    "random": test_random();
+    default: bench_error({"unknown test ", name});
+  endcase
+endtask
