@@ -60,27 +60,27 @@ module stg_pam4rx_core
   ) mlse_blk ();
   stg_dec_if #(.LANES(LANES)) slc_dec ();
 
-  logic                                     in_tag;  // testbench observation point
-  logic                                     flip;  // testbench observation point
-  logic [ 4:0]                              in_slice;
-  logic [CMDS-1:0]                          cmd_pulse;
-  status_t                                  status;
-  logic [DSP_EVENTS-1:0]                    event_pulse;
-  logic                                     hist_rd_req;
-  logic [ 8:0]                              hist_rd_addr;
-  logic                                     hist_rd_valid;
-  logic [15:0]                              hist_rd_data;
-  logic                                     signal_detect;
-  logic                                     signal_detect_q;
-  logic                                     lock;
-  logic                                     lock_q;
-  logic signed [FREQ_W-1:0]                 freq;
-  logic                                     slip_late;
-  logic                                     slip_early;
-  logic [SLICES-1:0][OFS_W-1:0]             offset;
-  logic [15:0]                              flip_count;
-  logic [CTLE_W-1:0]                        work_ctle_code;
-  logic                                     work_faid_en;
+  logic                                    in_tag;  // testbench observation point
+  logic                                    flip;  // testbench observation point
+  logic        [           4:0]            in_slice;
+  logic        [      CMDS-1:0]            cmd_pulse;
+  status_t                                 status;
+  logic        [DSP_EVENTS-1:0]            event_pulse;
+  logic                                    hist_rd_req;
+  logic        [           8:0]            hist_rd_addr;
+  logic                                    hist_rd_valid;
+  logic        [          15:0]            hist_rd_data;
+  logic                                    signal_detect;
+  logic                                    signal_detect_q;
+  logic                                    lock;
+  logic                                    lock_q;
+  logic signed [    FREQ_W-1:0]            freq;
+  logic                                    slip_late;
+  logic                                    slip_early;
+  logic        [    SLICES-1:0][OFS_W-1:0] offset;
+  logic        [          15:0]            flip_count;
+  logic        [    CTLE_W-1:0]            work_ctle_code;
+  logic                                    work_faid_en;
 
   // CONFIGURATION PLANE
   stg_apb_regs #(
@@ -155,9 +155,9 @@ module stg_pam4rx_core
       in_slice     <= '0;
     end else begin
       in_blk.valid <= adc_valid;
-      in_blk.tag   <= sets.work_tag;
-      in_blk.data  <= adc_valid ? adc_data : '0;
-      in_slice     <= adc_slice;
+      in_blk.tag <= sets.work_tag ^ flip;  // the block taken on the flip edge is the first new one
+      in_blk.data <= adc_valid ? adc_data : '0;
+      in_slice <= adc_slice;
     end
   end
   assign in_tag = in_blk.tag;
@@ -250,7 +250,7 @@ module stg_pam4rx_core
 
   // ANALOG CONTROL
   assign work_ctle_code = sets.work_tag ? sets.set1.ctrl.ctle_code : sets.set0.ctrl.ctle_code;
-  assign work_faid_en   = sets.work_tag ? sets.set1.gear.faid_en : sets.set0.gear.faid_en;
+  assign work_faid_en = sets.work_tag ? sets.set1.gear.faid_en : sets.set0.gear.faid_en;
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -274,20 +274,20 @@ module stg_pam4rx_core
   end
 
   always_comb begin
-    event_pulse                      = '0;
-    event_pulse[EV_LOS-1]            = signal_detect_q & ~signal_detect;
-    event_pulse[EV_LOL-1]            = lock_q & ~lock;
+    event_pulse           = '0;
+    event_pulse[EV_LOS-1] = signal_detect_q & ~signal_detect;
+    event_pulse[EV_LOL-1] = lock_q & ~lock;
 
-    status                           = '0;
-    status.pi_code                   = pi_code;
-    status.freq                      = freq;
-    status.lock                      = lock;
-    status.gear_trk                  = ~work_faid_en;
-    status.vga_code                  = vga_code;
-    status.signal_detect             = signal_detect;
-    status.work_tag                  = sets.work_tag;
-    status.flip_count                = flip_count;
-    status.offset                    = offset;
+    status                = '0;
+    status.pi_code        = pi_code;
+    status.freq           = freq;
+    status.lock           = lock;
+    status.gear_trk       = ~work_faid_en;
+    status.vga_code       = vga_code;
+    status.signal_detect  = signal_detect;
+    status.work_tag       = sets.work_tag;
+    status.flip_count     = flip_count;
+    status.offset         = offset;
   end
 
 endmodule
