@@ -299,8 +299,11 @@ order option, and MLSE on or off in LR).
    * - data latency at LANES = 16 (B = 2 for LR, 1 for SR)
      - 23
      - 12
-   * - loop latency, ``adc_data`` to ``pi_code``, at LANES = 160
+   * - loop latency, ``adc_data`` to ``pi_code``, at LANES = 160 and 32
      - 16
+     - 15
+   * - loop latency at LANES = 16
+     - 17
      - 15
 
 The loop latency is input 1 + trim 2 + FFE + slicer 3 + detector 3 + loop filter 1 +
@@ -620,7 +623,7 @@ A software commit runs as follows.
    commits is outstanding. A software commit that is still waiting for its flip when the
    sequencer leaves idle or tracking, enters fail, or leaves fail on a start command ends
    as aborted; ``sw_abort`` aborts every software commit still waiting for its grant or its
-flip. Until the sequencer is built, every commit is granted at once.
+   flip. Until the sequencer is built, every commit is granted at once.
 4. After the grant, the DSP side copies the masked groups into the free set in one cycle
    and waits ``COPY_WAIT`` = 4 cycles, longer than the reset-flag synchronizer. An APB
    reset that overlapped the copy is seen within this wait and cancels the commit.
@@ -987,5 +990,5 @@ Observation points for testbenches
 
 The core names two signals for testbenches: ``in_tag``, the tag of the block in the input
 register, and ``flip``, high in the one cycle that ends with the edge at which the tag
-flips. The
+flips; the block captured on that edge is the first with the new tag. The
 reference model takes the flip edge from ``flip`` and checks everything else.

@@ -47,6 +47,14 @@ $(eval $(call vbuild,ser_lr160,stg_ser_tb,-GLANES=160,$(TOP_LR) $(TB_PKG) dv/top
 TOP_BINARIES := $(foreach b,top_sr32 top_sr160 top_lr16 top_lr32 top_lr160,$(BUILD)/$(b)/Vstg_top_tb) \
 	$(BUILD)/ser_lr160/Vstg_ser_tb
 
+# Mutant runs build one bench per unit to keep each run short
+ifdef MUTANT_QUICK
+CTL_BINARIES := $(BUILD)/ctl_lr/Vstg_ctl_tb
+FFE_BINARIES := $(BUILD)/ffe_lr16/Vstg_ffe_tb $(BUILD)/ffe_sr16/Vstg_ffe_tb
+MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb
+TOP_BINARIES := $(BUILD)/top_sr32/Vstg_top_tb $(BUILD)/top_lr32/Vstg_top_tb
+endif
+
 ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(TOP_BINARIES)
 
 build-test-ctl: $(CTL_BINARIES)

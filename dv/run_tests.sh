@@ -13,6 +13,8 @@ run_one() {
   local log="$BUILD_DIR/logs/$name.log"
   set -- "${@//@BUILD@/$BUILD_DIR}"
   if [ ! -x "$BUILD_DIR/$binary" ]; then
+    # Mutant runs build a subset of the benches and run only those
+    [ -n "${TESTS_BUILT_ONLY:-}" ] && return
     echo "FAIL $name (missing binary $binary)"
     return
   fi
@@ -23,7 +25,7 @@ run_one() {
   fi
 }
 export -f run_one
-export BUILD_DIR=$build
+export BUILD_DIR=$build TESTS_BUILT_ONLY
 
 grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r group name binary args; do
   for wanted in $groups; do

@@ -1,0 +1,157 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in it and who
+worked concrete cases through it. A second review of the plan followed later. Every case
+that held is listed below with the fix taken and the test or run that covers it. Tests are
+named as ``<make target>: <test>``; the test list is ``dv/tests.list``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-1
+     - high
+     - A CDR proportional term rounded to whole codes leaves a dead band of about ±16
+       codes, inside which the frequency path alone drives a limit cycle of 0.1 to 0.2 UI.
+     - ``p`` keeps its fraction and is added into the fraction bits of ``theta``, clamped
+       to ``±pmax`` with ``pmax`` at most one code in the tracking gear.
+     - ``make test``: ``sr160_cdr_sr_*``, ``lr160_cdr_lr_*`` (wander after the tracking gear); these fail today, see the README's known issues
+   * - DR-2
+     - high
+     - The Mueller-Muller detector and the LMS of the first precursor tap null the same
+       sample, so phase and tap random-walk together until the tap reaches its bound.
+     - The first precursor tap is held by default, like the main tap.
+     - not yet covered: the adaptation engine is not built
+   * - DR-3
+     - high
+     - A window offset of NT - 1 - M without a stated buffer order is 5 symbols off for SR
+       at M = 1, and at LANES = 16 a 24-tap FFE needs two blocks on each side.
+     - The buffer is stored oldest first, the window starts at offset M, and the buffer
+       spans ceil((NT - 1) / LANES) blocks on each side.
+     - ``make test``: ``ffe_*_shapes`` (every M and N at 16 and 32 lanes), ``lr16_latency_lr``, ``lr16_lr_prbs31_slicer``
+   * - DR-4
+     - medium
+     - With precoding, one wrong MLSE level corrupts two decoded symbols but only the first
+       carries the reliability flag.
+     - The output flag is the symbol's own flag OR the previous symbol's, carried across
+       blocks.
+     - the decode checker recomputes the OR rule on every cycle of the LR top-level runs (``make test``: ``lr32_valid_drop_lr_mlse_precode``); a precoded run with forced error events is not written yet
+   * - DR-5
+     - medium
+     - A sign-sum offset tracker finds the median, which does not move while a small slice
+       offset stays inside the inner eye.
+     - Offsets track the mean of each slice's corrected samples.
+     - ``make test``: ``sr160_offset_sr``, ``lr160_offset_lr``
+   * - DR-6
+     - high
+     - With toggle handshakes, a reset of one domain alone leaves a phantom commit or makes
+       the next COMMIT fail.
+     - Four-phase level handshakes, lines held low in reset and while the other side's
+       in-reset flag is seen, receivers armed after seeing the line low.
+     - ``make test``: ``ctl_*_dsp_reset_done``, ``ctl_*_dsp_reset_mid``, ``ctl_*_apb_reset_done``, ``ctl_*_apb_reset_mid``, ``sr32_reset_apb_sr``, ``sr32_reset_dsp_sr``, ``lr32_reset_apb_lr``, ``lr32_reset_dsp_lr``
+   * - DR-7
+     - high
+     - A software commit accepted during bring-up takes the only free set, so the
+       sequencer's own commits cannot start and bring-up times out with the banks locked.
+     - Grant before copy, never a software and a sequencer commit outstanding together,
+       and a waiting software commit is aborted when the sequencer changes state.
+     - not yet covered: the sequencer is not built; the grant and abort ports are in place
+   * - DR-8
+     - high
+     - Switching the CDR from manual code 40 to loop mode with ``theta`` at 0 steps the code
+       by 40 and can relock one UI away.
+     - In manual mode ``theta`` follows the manual code at one code per cycle and ``f``
+       holds.
+     - ``make test``: ``sr32_commits_sr``, ``lr32_commits_lr`` (manual to loop and back, manual code changes)
+   * - DR-9
+     - medium
+     - Two loss-of-lock events toggle an event line back to its old level while ``pclk`` is
+       stopped, so no interrupt is raised.
+     - Events are sticky in the DSP domain, cross as levels and are cleared by a handshake.
+     - ``make test``: ``ctl_lr_pclk_stop_events``, ``ctl_sr_pclk_stop_events``
+   * - DR-10
+     - high
+     - ``adc_valid`` low for one block lets invalid samples into the FFE edges of the blocks
+       on both sides while those blocks stay valid and feed the loops.
+     - A block is valid only if every block it drew on was valid, and the loops and monitors
+       take only valid blocks.
+     - ``make test``: ``sr32_valid_drop_sr``, ``sr32_valid_drop_sr_precode``, ``lr32_valid_drop_lr``, ``lr32_valid_drop_lr_mlse_precode``
+   * - DR-11
+     - high
+     - Linear pull-in from 300 ppm takes about 21,500 cycles, far beyond the acquisition
+       timer.
+     - A frequency aid in the acquisition gear steps ``f`` on detected cycle slips, with an
+       acquisition timer of 8,192 cycles.
+     - ``make test``: ``sr160_cdr_sr_p200ppm`` to ``sr160_cdr_sr_m300ppm`` and the LR set; these fail today, see the README's known issues
+   * - DR-12
+     - medium
+     - At LANES = 16 the LR FFE and the MLSE each exceed the 40,000 cells that the layout
+       flow takes in one run.
+     - Layout runs unit by unit: the FFE as window and lane slices, the MLSE as front end and
+       back end.
+     - ``make timing`` synthesizes and times the lane slice and the MLSE halves alone;
+       ``make pnr`` is not built yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - SR-1
+     - high
+     - A DSP reset that the configuration side never samples (``pclk`` stopped, or a
+       one-cycle reset) leaves a COMMIT request waiting for an acknowledge that never comes.
+     - Each in-reset flag is sticky until the other domain acknowledges it, and requests
+       stay blocked until then.
+     - ``make test``: ``ctl_lr_dsp_reset_inflight``, ``ctl_sr_dsp_reset_inflight``
+   * - SR-2
+     - high
+     - After an APB reset, the acknowledge of an old commit completes a new commit that was
+       never copied.
+     - The DSP side cancels every software commit that has not flipped when it sees the APB
+       in-reset flag, finishes a flipped one without acknowledging, and only then
+       acknowledges the flag.
+     - ``make test``: ``ctl_lr_apb_reset_far_epoch``, ``ctl_sr_apb_reset_far_epoch``
+   * - SR-3
+     - high
+     - While the loop slips cycles, the mean of the detector output is near zero and the
+       frequency drifts slowly, so lock is reported on garbage data.
+     - Slips are detected in both gears, lock needs windows free of slips and a window with
+       ``lol_slips`` slips or more is bad.
+     - not yet covered by an RTL test; the rule is built in the clock recovery and checked in the reference model's self-test (``make test``: ``ref_selftest``)
+   * - SR-4
+     - high
+     - Disabled FFE taps wind up to their bounds and break the link when a SHAPE commit
+       enables them.
+     - Taps at or above the tap count are held and kept at zero in the working set.
+     - not yet covered: the rule is in the specification, the adaptation engine is not built
+   * - SR-5
+     - high
+     - A software commit written while the sequencer is in fail is neither granted nor
+       aborted, so the correction can never be applied.
+     - Software commits are granted in fail as in idle, and one still waiting is aborted
+       when a start command leaves fail.
+     - not yet covered: the rule is in the specification, the sequencer is not built
+   * - SR-6
+     - medium
+     - On metric ties the per-symbol argmin of the MLSE mixes two tied paths into a sequence
+       that is not a survivor.
+     - The first core decision is the argmin, each later one the least branch plus backward
+       metric from the decision before it.
+     - ``make test``: ``mlse16_ties``, ``mlse16_tie_pairs``, ``mlse32_ties``, ``mlse32_tie_pairs``

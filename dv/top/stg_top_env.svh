@@ -1,0 +1,247 @@
+// WAITS
+
+task automatic wait_cycles(longint cycles);
+  repeat (cycles) @(posedge clk_dsp);
+endtask
+
+task automatic wait_pclk(int cycles);
+  repeat (cycles) @(apb.cb);
+endtask
+
+// REGISTER ACCESS
+
+int active_bank = -1;  // bank committed last, -1 when none is active
+
+task automatic reg_read(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
+  logic slverr;
+  apb.read(addr, data, slverr);
+  if (slverr) fail($sformatf("read of 0x%03h returned PSLVERR", addr));
+endtask
+
+// Accepted bank and shadow writes are passed on to the model
+task automatic reg_write_status(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
+                                output logic slverr);
+  apb.write(addr, data, 4'hf, slverr);
+  if (!slverr && model != null) model.apb_write(addr, data, 4'hf);
+endtask
+
+task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
+  logic slverr;
+  reg_write_status(addr, data, slverr);
+  if (slverr) fail($sformatf("write of 0x%08h to 0x%03h returned PSLVERR", data, addr));
+endtask
+
+task automatic bank_write(int bank, int word, logic [31:0] data);
+  reg_write((bank == 0 ? REG_BANK0 : REG_BANK1) + ADDR_W'(4 * word), data);
+endtask
+
+task automatic ctrl_write(int word, logic [31:0] data);
+  reg_write(REG_CTRL + ADDR_W'(4 * word), data);
+endtask
+
+// CONFIGURATION WORDS
+
+function automatic logic [31:0] gear_word(int kp, int ki, int pmax, bit faid_en);
+  return {7'b0, faid_en, 8'(pmax), 3'b0, 5'(ki), 3'b0, 5'(kp)};
+endfunction
+
+function automatic logic [31:0] cdr_word(bit manual, int code, int ctle = 8);
+  return {12'b0, 4'(ctle), 1'b0, 7'(code), 7'b0, manual};
+endfunction
+
+function automatic logic [31:0] decode_word(bit precode, bit lane_rev, bit bit_swap);
+  return {29'b0, bit_swap, lane_rev, precode};
+endfunction
+
+task automatic write_shape(int bank, int taps, int main);
+  bank_write(bank, BANK_SHAPE, {19'b0, 5'(main), 3'b0, 5'(taps)});
+endtask
+
+// Taps beyond the list are written as zero
+task automatic write_coef(int bank, int coefficients[$], int feedback, int levels[4]);
+  for (int word = 0; word < NT; word++)
+    bank_write(bank, BANK_FFE + word, {
+               23'b0, 9'(word < coefficients.size() ? coefficients[word] : 0)});
+  bank_write(bank, BANK_FEEDBACK, {24'b0, 8'(feedback)});
+  bank_write(bank, BANK_LEVELS, {8'(levels[3]), 8'(levels[2]), 8'(levels[1]), 8'(levels[0])});
+endtask
+
+task automatic write_gear(int bank, int kp, int ki, int pmax, bit faid_en, int faid_step);
+  bank_write(bank, BANK_GEAR0, gear_word(kp, ki, pmax, faid_en));
+  bank_write(bank, BANK_GEAR1, {24'b0, 8'(faid_step)});
+endtask
+
+task automatic write_tracking_gear(int bank);
+  gear_grp_t gear = gear_trk_default();
+  write_gear(bank, gear.kp, gear.ki, gear.pmax, gear.faid_en, gear.faid_step);
+endtask
+
+function automatic int free_bank();
+  return (active_bank == 0) ? 1 : 0;
+endfunction
+
+function automatic group_mask_t groups(bit coef, bit shape, bit mlse, bit gear, bit ctrl);
+  return {ctrl, gear, mlse, shape, coef};
+endfunction
+
+// COMMITS
+
+// Result: 1 done, 2 aborted, -1 refused with PSLVERR
+task automatic commit(input group_mask_t mask, input int bank, output int result);
+  logic        slverr;
+  logic [31:0] status;
+  int          polls = 0;
+  apb.write(REG_COMMIT, {23'b0, 1'(bank), 3'b0, mask}, 4'hf, slverr);
+  if (slverr) begin
+    result = -1;
+    return;
+  end
+  model.commit_accepted(mask, 1'(bank));
+  do begin
+    reg_read(REG_COMMIT_STATUS, status);
+    polls++;
+  end while (status[0] && polls < 5000);
+  if (status[0]) fail($sformatf("commit of mask 0x%02h still busy after %0d polls", mask, polls));
+  result = int'(status[2:1]);
+  if (result == RESULT_ABORTED) model.commit_dropped();
+  if (result == RESULT_DONE && (mask & 5'b01111) != 0) active_bank = bank;
+endtask
+
+task automatic commit_ok(group_mask_t mask, int bank);
+  int result;
+  commit(mask, bank, result);
+  if (result != RESULT_DONE)
+    fail($sformatf(
+         "commit of mask 0x%02h from bank %0d ended with %0d, expected done", mask, bank, result));
+endtask
+
+// Polls COMMIT_STATUS.ready; returns the pclk cycles it took
+task automatic wait_ready(output int waited);
+  logic [31:0] status;
+  int          start = apb_edges;
+  do reg_read(REG_COMMIT_STATUS, status); while (!status[5] && apb_edges - start < 2000);
+  waited = apb_edges - start;
+  if (!status[5]) fail("COMMIT_STATUS.ready stays low");
+endtask
+
+// SNAPSHOT
+
+task automatic snapshot();
+  logic        slverr;
+  logic [31:0] status;
+  int          polls = 0;
+  apb.write(REG_CMD, 32'h2, 4'hf, slverr);
+  if (slverr) fail("CMD SNAPSHOT returned PSLVERR");
+  do begin
+    reg_read(REG_CMD_STATUS, status);
+    polls++;
+  end while (status[CMD_SNAPSHOT] && polls < 200);
+  expect_that(!status[CMD_SNAPSHOT] && status[8], "snapshot completes");
+endtask
+
+// RESETS
+
+task automatic power_on();
+  int waited;
+  apb.presetn = 1'b0;
+  dsp_reset_hold = 1'b1;
+  model = new();
+  model_on = 1'b1;
+  direct_rng = new(seed ^ 64'h0d15_ea5e);
+  wait_pclk(4);
+  wait_cycles(8);
+  @(apb.cb);
+  apb.presetn <= 1'b1;
+  @(posedge clk_dsp);
+  dsp_reset_hold = 1'b0;
+  wait_ready(waited);
+  active_bank = -1;
+endtask
+
+// STIMULUS
+
+// Transmitter, channel, PI and ADC for the taps file of the build's variant
+task automatic make_channel(stg_taps_file taps, pattern_e pattern, bit precode);
+  string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
+  tx = new(pattern, seed, precode);
+  tx.set_fir(taps.tx_fir, taps.tx_main);
+  channel = new(tx, {cases_dir(), "/pulse_", variant, ".txt"}, seed + 1);
+  pi = new(PI_LATENCY);
+  adc = new(channel, pi, seed + 2);
+  sink = new(tx);
+  sink.armed = 1'b0;
+  sink.report_errors = 1'b0;
+  sink.max_search_blocks = 4000;
+endtask
+
+function automatic string cases_dir();
+  string path;
+  if (!$value$plusargs("cases_dir=%s", path)) path = "dv/tests/cases";
+  return path;
+endfunction
+
+function automatic stg_taps_file load_taps();
+  stg_taps_file taps = new(
+      {cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"}
+  );
+  return taps;
+endfunction
+
+// Taps, levels, shape and the manual phase of the taps file, committed from bank 0
+task automatic configure_taps(stg_taps_file taps, bit manual, bit precode = 1'b0);
+  write_coef(0, taps.coefficients, taps.feedback, taps.levels);
+  write_shape(0, taps.taps, taps.main);
+  if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
+  ctrl_write(CTRL_CDR, cdr_word(manual, taps.pi_code));
+  ctrl_write(CTRL_DECODE, decode_word(precode, 1'b0, 1'b0));
+  cfg_precode = precode;
+  commit_ok(groups(1, 1, VARIANT == VARIANT_LR, 0, 1), 0);
+endtask
+
+// Waits for the manual walk to reach the code, then for the pipeline and the PI to follow
+task automatic settle_manual(int code);
+  int waited = 0;
+  while (int'(pi_code) != code && waited < 1000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  expect_that(int'(pi_code) == code, $sformatf(
+              "manual walk reaches code %0d (at %0d)", code, pi_code));
+  wait_cycles(PI_LATENCY + spec_data_latency() + 8);
+endtask
+
+// Counts sink symbols; returns once the count grew by the given number of blocks
+task automatic run_blocks(longint blocks);
+  longint target = sink.symbols + blocks * LANES;
+  longint limit = cycle + 2 * blocks + 4 * longint'(sink.max_search_blocks);
+  while (sink.symbols < target && cycle < limit) wait_cycles(1);
+  expect_that(sink.symbols >= target, $sformatf(
+              "sink counted %0d of %0d symbols", sink.symbols, target));
+endtask
+
+// Aligned, no slip and no error since the last clear
+function automatic void check_sink(string step);
+  expect_that(sink.aligned, $sformatf("%s: PCS sink aligned", step));
+  expect_that(sink.slips == 0, $sformatf("%s: %0d symbol slips", step, sink.slips));
+  expect_that(sink.symbol_errors == 0, $sformatf(
+              "%s: %0d symbol errors in %0d", step, sink.symbol_errors, sink.symbols));
+endfunction
+
+// END OF TEST
+
+task automatic finish_test();
+  if (sink != null) sink.report("PCS sink");
+  if (model_on)
+    $display(
+        "reference model: %0d cycles compared, %0d mismatches", model_checked, model_mismatches
+    );
+  $display("phase-code step bound: %0d updates checked, %0d violations", bound_checked,
+           bound_violations);
+  if (failures == 0) begin
+    $display("TEST %s PASSED", test_name);
+    $finish;
+  end else begin
+    $display("TEST %s FAILED: %s (%0d failed checks)", test_name, first_failure, failures);
+    $fatal(1, "test failed");
+  end
+endtask
