@@ -18,9 +18,9 @@ run_row() {
     echo "$id $unit LINE-GONE"
     return
   fi
-  if ! make -C "$copy" BUILD=build "build-$test" >"$copy/build.log" 2>&1; then
+  if ! make -C "$copy" BUILD=build MUTANT_QUICK=1 "build-$test" >"$copy/build.log" 2>&1; then
     echo "$id $unit BUILD-ERROR"
-  elif make -C "$copy" BUILD=build JOBS=2 "$test" >"$copy/test.log" 2>&1; then
+  elif TESTS_BUILT_ONLY=1 make -C "$copy" BUILD=build MUTANT_QUICK=1 JOBS=2 "$test" >"$copy/test.log" 2>&1; then
     echo "$id $unit SURVIVED"
   else
     echo "$id $unit KILLED"
