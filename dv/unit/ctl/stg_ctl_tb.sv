@@ -218,7 +218,7 @@ module stg_ctl_tb;
       prev_clear_ack = cdc.clear_ack;
       prev_clear_req = cdc.clear_req;
 
-      // Crossing milestones
+      // Crossing events
       if (cdc.commit_ack === 1'b1 && !prev_commit_ack) commit_ack_rise = $realtime;
       if (cdc.apb_rst_seen === 1'b1 && !prev_apb_seen) apb_seen_rise = $realtime;
       prev_commit_ack = (cdc.commit_ack === 1'b1);
