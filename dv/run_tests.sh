@@ -33,7 +33,7 @@ grep -v '^\s*#' "$list" | grep -v '^\s*$' | while read -r group name binary args
       echo "$name $binary $args"
     fi
   done
-done | sort -u | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/logs/summary.txt"
+done | sed 's/ *$//' | sort -u | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$build/logs/summary.txt"
 
 passed=$(grep -c '^PASS' "$build/logs/summary.txt")
 failed=$(grep -c '^FAIL' "$build/logs/summary.txt")
