@@ -819,6 +819,11 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - RO
      - 0x0
      - [15:0] count, [31] read complete (cleared by a HIST_ADDR write)
+   * - 0x048
+     - SNAP_BRINGUP
+     - RO
+     - 0x0
+     - [19:0] cycles of the last bring-up, signal detect to TRACK
    * - 0x080 + 4s
      - SNAP_OFFSET[s]
      - RO
@@ -975,15 +980,146 @@ The monitors are not built yet. They take only valid blocks.
 Bring-up sequencer
 ------------------
 
-The sequencer is not built yet. Its states are IDLE, WAIT_SIGNAL, AGC, ACQUIRE, FFE,
-MLSE (LR), TRACK, REACQUIRE and FAIL. START leaves IDLE or FAIL for WAIT_SIGNAL. Each
-state has a timer from CTRL (``t_sigdet``, ``t_agc``, ``t_acq``, ``t_ffe``, ``t_track``)
-and moves on when its condition holds or to FAIL when the timer expires, so it always
-progresses. ACQUIRE commits the acquisition gear, TRACK the tracking gear and MLSE the
-enable, each through the commit path. Loss of lock or of signal in TRACK freezes
-adaptation and returns to ACQUIRE with the frozen taps. With the defaults, bring-up from
-signal detect to TRACK takes at most 2,048 + 8,192 + 16,384 + 2 x 288 cycles, within the
-specification's 2^15. Software commits are granted in IDLE, TRACK and FAIL.
+The sequencer brings the link from signal detect to tracking and owns every in-service
+change of the loops. It runs in the DSP domain, reads its timers and presets from the
+working set's CTRL group, and issues its own commits (GEAR and MLSE) through the commit
+path. It never writes a set directly.
+
+.. list-table:: Sequencer states
+   :header-rows: 1
+
+   * - state
+     - code
+     - ``agc_run``
+     - ``adapt_run``
+     - ``cdr_hold``
+     - software grant
+     - leaves for
+   * - IDLE
+     - 0
+     - 1
+     - 1
+     - 0
+     - yes
+     - WAIT_SIGNAL on START
+   * - WAIT_SIGNAL
+     - 1
+     - 0
+     - 0
+     - 1
+     - no
+     - AGC on signal detect, FAIL after ``t_sigdet`` cycles
+   * - AGC
+     - 2
+     - 1
+     - 0
+     - 0
+     - no
+     - after ``t_agc`` cycles: ACQUIRE, or REACQUIRE once trained
+   * - ACQUIRE
+     - 3
+     - 0
+     - 0
+     - 0
+     - no
+     - FFE on lock, FAIL after ``t_acq`` cycles
+   * - FFE
+     - 4
+     - 0
+     - 1
+     - 0
+     - no
+     - after ``t_ffe`` cycles: MLSE (LR) or TRACK (SR)
+   * - MLSE
+     - 5
+     - 0
+     - 1
+     - 0
+     - no
+     - TRACK when its commit is done, FAIL after ``t_track`` cycles
+   * - TRACK
+     - 6
+     - 1
+     - 1
+     - 0
+     - once its commit is done
+     - REACQUIRE on loss of lock
+   * - REACQUIRE
+     - 7
+     - 0
+     - 0
+     - 0
+     - no
+     - TRACK on lock, FAIL after ``t_acq`` cycles
+   * - FAIL
+     - 8
+     - 1
+     - 1
+     - 0
+     - yes
+     - WAIT_SIGNAL on START
+
+IDLE and FAIL leave the loops to software: the AGC runs when ``agc_en`` is 1 and the
+adaptation engine when ``adapt_freeze`` is 0. In the other states ``agc_run`` and
+``adapt_run`` gate those bits, so software clears ``adapt_freeze`` (a CTRL commit) before
+START when bring-up is to train the FFE. A START in any other state is ignored.
+
+Each state counts its cycles from the edge it is entered on with a 16-bit timer. A timer
+``t`` expires on the cycle the count reaches ``t`` (a value of 0 expires on the first
+cycle). Every state other than IDLE, TRACK and FAIL therefore ends within its timer, which
+is the sequencer's progress property.
+
+Sequencer commits
+~~~~~~~~~~~~~~~~~
+
+Three states commit on entry, each with one request on the sequencer port:
+
+* ACQUIRE and REACQUIRE: GEAR with ``gear_acq`` of CTRL;
+* MLSE: MLSE with enable 1;
+* TRACK: GEAR with ``gear_trk`` of CTRL.
+
+ACQUIRE and REACQUIRE look for lock only after their commit is done, and their timer
+includes the commit. TRACK is reached, and bring-up complete, when its commit is done;
+until then the TRACK row's grant does not apply and the commit wait is bounded by
+``t_track``, expiring to FAIL. Loss of signal or of lock drops a request that the commit
+controller has not started (the sequencer lowers it); a started one runs to its end. The
+commit controller never starts a sequencer commit and a software commit together.
+
+Software commits
+~~~~~~~~~~~~~~~~
+
+``sw_grant`` is 1 in IDLE, FAIL and in TRACK once its commit is done. When the sequencer
+leaves one of those states (a START leaving FAIL included), it raises ``sw_abort`` for
+the first cycle in the new state, so a software commit that waits for its grant or its
+flip ends as aborted. A software commit that arrives during bring-up waits, ungranted,
+until TRACK. Re-acquisition therefore never meets a software flip.
+
+Loss of lock and loss of signal
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer samples ``lock`` and ``signal_detect`` of the clock recovery and the AGC.
+
+* Loss of signal (signal detect 0) in AGC, ACQUIRE, FFE, MLSE, TRACK or REACQUIRE
+  returns to WAIT_SIGNAL. Adaptation stops, and ``cdr_hold`` keeps ``f`` and any escape
+  ramp while the signal is absent. The AGC state then runs before re-acquisition because
+  the signal may come back at another amplitude.
+* Loss of lock (lock falling) in TRACK goes to REACQUIRE with the adapted taps frozen.
+  In FFE or MLSE it goes back to ACQUIRE, whose timer restarts.
+* The sequencer is trained once it first reaches TRACK after a START. A trained sequencer
+  re-acquires through REACQUIRE and returns to TRACK without a new FFE phase; START and
+  the DSP reset clear it.
+
+Events and status
+~~~~~~~~~~~~~~~~~
+
+BRINGUP_DONE is raised on every entry into TRACK and BRINGUP_FAIL on every entry into
+FAIL. ``SNAP_SET[23:20]`` holds the state code. ``SNAP_BRINGUP`` holds the number of
+cycles from the signal detect that ended WAIT_SIGNAL to the last entry into TRACK,
+saturating at 2^20 - 1 (0 until the first one).
+
+With the defaults, bring-up from signal detect to TRACK takes at most ``t_agc`` +
+``t_acq`` + ``t_ffe`` + two commits of one epoch plus the drain each, that is
+2,048 + 8,192 + 16,384 + 2 x 288 = 27,200 cycles, within the specification's 2^15.
 
 Observation points for testbenches
 ----------------------------------
