@@ -1081,17 +1081,21 @@ Three states commit on entry, each with one request on the sequencer port:
 ACQUIRE and REACQUIRE look for lock only after their commit is done, and their timer
 includes the commit. TRACK is reached, and bring-up complete, when its commit is done;
 until then the TRACK row's grant does not apply and the commit wait is bounded by
-``t_track``, expiring to FAIL. Loss of signal or of lock drops a request that the commit
-controller has not started (the sequencer lowers it); a started one runs to its end. The
-commit controller never starts a sequencer commit and a software commit together.
+``t_track``, expiring to FAIL. A request is held until ``seq_done`` and is low for at
+least one cycle before the next. A request raised before a loss of signal or of lock is
+never withdrawn, because the commit controller may have started it: it runs to its end,
+and the new state raises its own request after it. The commit controller starts a
+sequencer request on its first idle cycle, so a request waits only behind a software
+commit's drain, and it never runs a sequencer commit and a software commit together.
 
 Software commits
 ~~~~~~~~~~~~~~~~
 
-``sw_grant`` is 1 in IDLE, FAIL and in TRACK once its commit is done. When the sequencer
-leaves one of those states (a START leaving FAIL included), it raises ``sw_abort`` for
-the first cycle in the new state, so a software commit that waits for its grant or its
-flip ends as aborted. A software commit that arrives during bring-up waits, ungranted,
+``sw_grant`` is 1 in IDLE, FAIL and in TRACK once its commit is done, while no sequencer
+request is raised. When the sequencer leaves one of those states for any other state (a
+START leaving FAIL and TRACK falling to FAIL included), it raises ``sw_abort`` for the
+first cycle in the new state, so a software commit that waits for its grant or its flip
+ends as aborted. A software commit that arrives during bring-up waits, ungranted,
 until TRACK. Re-acquisition therefore never meets a software flip.
 
 Loss of lock and loss of signal
@@ -1112,10 +1116,12 @@ The sequencer samples ``lock`` and ``signal_detect`` of the clock recovery and t
 Events and status
 ~~~~~~~~~~~~~~~~~
 
-BRINGUP_DONE is raised on every entry into TRACK and BRINGUP_FAIL on every entry into
-FAIL. ``SNAP_SET[23:20]`` holds the state code. ``SNAP_BRINGUP`` holds the number of
-cycles from the signal detect that ended WAIT_SIGNAL to the last entry into TRACK,
-saturating at 2^20 - 1 (0 until the first one).
+BRINGUP_DONE is raised when TRACK's commit is done, after a bring-up or a
+re-acquisition, and BRINGUP_FAIL on every entry into FAIL. ``SNAP_SET[23:20]`` holds the
+state code. ``SNAP_BRINGUP`` holds the length of the last bring-up that started in
+WAIT_SIGNAL: the number of edges from the one that leaves WAIT_SIGNAL on signal detect to
+the one at which TRACK's commit is done, saturating at 2^20 - 1 (0 until the first one).
+A re-acquisition through REACQUIRE leaves it unchanged.
 
 With the defaults, bring-up from signal detect to TRACK takes at most ``t_agc`` +
 ``t_acq`` + ``t_ffe`` + two commits of one epoch plus the drain each, that is

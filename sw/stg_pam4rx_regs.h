@@ -22,6 +22,7 @@
 #define STG_REG_SNAP_SNR_ERR    0x03Cu
 #define STG_REG_HIST_ADDR       0x040u
 #define STG_REG_HIST_DATA       0x044u
+#define STG_REG_SNAP_BRINGUP    0x048u
 #define STG_REG_SNAP_OFFSET(s)  (0x080u + 4u * (unsigned)(s))
 #define STG_REG_BANK0(w)        (0x100u + 4u * (unsigned)(w))
 #define STG_REG_BANK1(w)        (0x180u + 4u * (unsigned)(w))
@@ -128,6 +129,8 @@
 #define STG_SNAP_SET_PRBS_SYNC_SHIFT    24u
 #define STG_SNAP_SET_PRBS_SYNC_MASK     0x01000000u
 #define STG_SNAP_OFFSET_MASK            0x00000FFFu
+#define STG_SNAP_BRINGUP_CYCLES_SHIFT   0u
+#define STG_SNAP_BRINGUP_CYCLES_MASK    0x000FFFFFu
 
 /* HISTOGRAM READOUT */
 #define STG_HIST_ADDR_BIN_SHIFT         0u

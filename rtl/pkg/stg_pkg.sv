@@ -202,6 +202,21 @@ package stg_pkg;
   localparam int unsigned UPD_FB = NT_MAX;  // 24
   localparam int unsigned UPD_LEVEL0 = NT_MAX + 1;  // 25..28
 
+  // BRING-UP SEQUENCER
+  typedef enum logic [3:0] {
+    SEQ_IDLE        = 4'd0,
+    SEQ_WAIT_SIGNAL = 4'd1,
+    SEQ_AGC         = 4'd2,
+    SEQ_ACQUIRE     = 4'd3,
+    SEQ_FFE         = 4'd4,
+    SEQ_MLSE        = 4'd5,
+    SEQ_TRACK       = 4'd6,
+    SEQ_REACQUIRE   = 4'd7,
+    SEQ_FAIL        = 4'd8
+  } seq_state_e;
+
+  localparam int unsigned BRINGUP_W = 20;  // bring-up length in cycles, saturating
+
   // STATUS SNAPSHOT
   typedef struct packed {
     logic [PI_W-1:0] pi_code;
@@ -219,6 +234,7 @@ package stg_pkg;
     logic prbs_sync;
     logic [31:0] snr_signal;
     logic [31:0] snr_error;
+    logic [BRINGUP_W-1:0] bringup_cycles;
   } status_t;
 
   // COMMANDS ACROSS THE CDC
@@ -260,6 +276,7 @@ package stg_pkg;
   localparam logic [ADDR_W-1:0] REG_SNAP_SNR_ERR = 12'h03C;
   localparam logic [ADDR_W-1:0] REG_HIST_ADDR = 12'h040;
   localparam logic [ADDR_W-1:0] REG_HIST_DATA = 12'h044;
+  localparam logic [ADDR_W-1:0] REG_SNAP_BRINGUP = 12'h048;
   localparam logic [ADDR_W-1:0] REG_SNAP_OFFSET = 12'h080;  // 32 words
   localparam logic [ADDR_W-1:0] REG_BANK0 = 12'h100;
   localparam logic [ADDR_W-1:0] REG_BANK1 = 12'h180;

@@ -511,6 +511,10 @@ module stg_apb_regs
           read_only = 1'b1;
           read_data = snapshot_q.snr_error;
         end
+        REG_SNAP_BRINGUP[ADDR_W-1:WORD_LSB]: begin
+          read_only = 1'b1;
+          read_data[BRINGUP_W-1:0] = snapshot_q.bringup_cycles;
+        end
         REG_HIST_ADDR[ADDR_W-1:WORD_LSB]: begin
           sel_hist_addr = 1'b1;
           read_data[HIST_ADDR_W-1:0] = hist_addr_q;

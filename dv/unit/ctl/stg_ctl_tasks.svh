@@ -370,6 +370,16 @@ task automatic read_snapshot(output logic [31:0] count);
                   count
                   ));
   end
+  apb.read(REG_SNAP_BRINGUP, data, slverr);
+  if (data !== snap_word(pattern, REG_SNAP_BRINGUP))
+    bench_error($sformatf(
+                "SNAP_BRINGUP reads 0x%08h, 0x%08h from the edge of count %0d",
+                data,
+                snap_word(
+                    pattern, REG_SNAP_BRINGUP
+                ),
+                count
+                ));
   for (int slice = 0; slice < int'(SLICES); slice++) begin
     apb.read(REG_SNAP_OFFSET + ADDR_W'(4 * slice), data, slverr);
     if (data !== snap_word(pattern, REG_SNAP_OFFSET + ADDR_W'(4 * slice)))

@@ -256,7 +256,8 @@ package stg_ctl_tb_pkg;
     logic [ADDR_W-1:0] addr;
     addr = {byte_addr[ADDR_W-1:2], 2'b00};
     case (addr)
-      REG_ID, REG_CONFIG, REG_COMMIT_STATUS, REG_CMD_STATUS, REG_HIST_DATA: return REG_KIND_RO;
+      REG_ID, REG_CONFIG, REG_COMMIT_STATUS, REG_CMD_STATUS, REG_HIST_DATA, REG_SNAP_BRINGUP:
+      return REG_KIND_RO;
       REG_COMMIT: return REG_KIND_COMMIT;
       REG_CMD: return REG_KIND_CMD;
       REG_IRQ_STATUS: return REG_KIND_IRQ_STATUS;
@@ -361,6 +362,7 @@ package stg_ctl_tb_pkg;
     status.prbs_sync = count[3];
     status.snr_signal = count * 32'd3;
     status.snr_error = ~count;
+    status.bringup_cycles = count[BRINGUP_W-1:0] ^ 20'h5_a5a5;
     return status;
   endfunction
 
@@ -390,6 +392,7 @@ package stg_ctl_tb_pkg;
       REG_SNAP_PRBS_BITS: value = status.prbs_bits_hi;
       REG_SNAP_SNR_SIG: value = status.snr_signal;
       REG_SNAP_SNR_ERR: value = status.snr_error;
+      REG_SNAP_BRINGUP: value[BRINGUP_W-1:0] = status.bringup_cycles;
       default: begin
         slice = int'((addr - REG_SNAP_OFFSET) >> 2);
         value = 32'(signed'(status.offset[slice]));
@@ -399,7 +402,7 @@ package stg_ctl_tb_pkg;
   endfunction
 
   function automatic bit is_snap_addr(logic [ADDR_W-1:0] addr);
-    return (addr >= REG_SNAP_CDR && addr <= REG_SNAP_SNR_ERR) ||
+    return (addr >= REG_SNAP_CDR && addr <= REG_SNAP_SNR_ERR) || addr == REG_SNAP_BRINGUP ||
         (addr >= REG_SNAP_OFFSET && addr < REG_SNAP_OFFSET + 4 * SLICES);
   endfunction
 
@@ -412,6 +415,7 @@ package stg_ctl_tb_pkg;
       REG_SNAP_CDR: return ~32'h0000_037f;
       REG_SNAP_AGC: return ~32'h0000_013f;
       REG_SNAP_SET: return ~32'h01f1_ffff;
+      REG_SNAP_BRINGUP: return ~32'h000f_ffff;
       default: return '0;
     endcase
   endfunction

@@ -107,6 +107,7 @@ module stg_regs_header_tb;
     check("STG_REG_SNAP_SNR_ERR", REG_SNAP_SNR_ERR);
     check("STG_REG_HIST_ADDR", REG_HIST_ADDR);
     check("STG_REG_HIST_DATA", REG_HIST_DATA);
+    check("STG_REG_SNAP_BRINGUP", REG_SNAP_BRINGUP);
     for (int slice = 0; slice < int'(SLICES); slice++) begin
       check_indexed("STG_REG_SNAP_OFFSET", slice, 0, REG_SNAP_OFFSET + 4 * slice);
     end
@@ -205,6 +206,9 @@ module stg_regs_header_tb;
     status = '0;
     status.prbs_sync = '1;
     check_field("STG_SNAP_SET_PRBS_SYNC", snap_field(REG_SNAP_SET, status));
+    status = '0;
+    status.bringup_cycles = '1;
+    check_field("STG_SNAP_BRINGUP_CYCLES", snap_field(REG_SNAP_BRINGUP, status));
     check("STG_SNAP_OFFSET_MASK", bit_mask(OFS_W - 1, 0));
 
     // HISTOGRAM
