@@ -1,9 +1,15 @@
 BUILD ?= build
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR := /tmp
+
+# Every target runs on all cores unless -j is given. The Verilator C++ builds are
+# sub-makes on the same jobserver, so the total stays at JOBS.
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
 
 VARIANTS := lr sr
 RTL_LR := rtl/stg_pam4rx_lr.f
@@ -11,23 +17,43 @@ RTL_SR := rtl/stg_pam4rx_sr.f
 RTL_FILES := $(shell cat $(RTL_LR) $(RTL_SR) rtl/sva_lr.f | sort -u)
 DV_FILES := $(wildcard dv/tb/*.sv dv/ref/*.sv dv/unit/*/*.sv dv/unit/*/*.svh dv/top/*.sv dv/top/*.svh)
 
-VFLAGS := --binary --timing --assert -j 2 -O2 --x-assign unique --x-initial unique \
+VFLAGS := --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial unique \
+	--output-split 20000 --output-split-cfuncs 2000 \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE \
 	--error-limit 20
 
-.PHONY: all lint elab test test-ctl test-mlse test-ffe test-top mutants timing clean
+.PHONY: all lint elab test mutants timing clean
 
 all: lint elab test
 
 # LINT
-lint: $(foreach v,$(VARIANTS),$(BUILD)/lint/$(v).ok)
+LINT_CHECKS := wall wall16 sva slang slang_sva
+lint: $(foreach v,$(VARIANTS),$(foreach c,$(LINT_CHECKS),$(BUILD)/lint/$(v)_$(c).ok))
 
-$(BUILD)/lint/%.ok: $(RTL_FILES) rtl/lint.vlt
+LINT_RTL = rtl/lint.vlt -f rtl/stg_pam4rx_$*.f --top-module stg_pam4rx_$*
+
+$(BUILD)/lint/%_wall.ok: $(RTL_FILES) rtl/lint.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/stg_pam4rx_$*.f --top-module stg_pam4rx_$*
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/stg_pam4rx_$*.f --top-module stg_pam4rx_$* -GLANES=16
-	$(VERILATOR) --lint-only rtl/lint.vlt -f rtl/stg_pam4rx_$*.f -f rtl/sva_$*.f --top-module stg_pam4rx_$*
+	$(VERILATOR) --lint-only -Wall $(LINT_RTL)
+	@touch $@
+
+$(BUILD)/lint/%_wall16.ok: $(RTL_FILES) rtl/lint.vlt
+	@mkdir -p $(@D)
+	$(VERILATOR) --lint-only -Wall $(LINT_RTL) -GLANES=16
+	@touch $@
+
+$(BUILD)/lint/%_sva.ok: $(RTL_FILES) rtl/lint.vlt
+	@mkdir -p $(@D)
+	$(VERILATOR) --lint-only $(LINT_RTL) -f rtl/sva_$*.f
+	@touch $@
+
+$(BUILD)/lint/%_slang.ok: $(RTL_FILES)
+	@mkdir -p $(@D)
 	$(SLANG) -q --top stg_pam4rx_$* -f rtl/stg_pam4rx_$*.f
+	@touch $@
+
+$(BUILD)/lint/%_slang_sva.ok: $(RTL_FILES)
+	@mkdir -p $(@D)
 	$(SLANG) -q --top stg_pam4rx_$* -f rtl/stg_pam4rx_$*.f -f rtl/sva_$*.f
 	@touch $@
 
@@ -42,24 +68,25 @@ $(BUILD)/elab/%.ok: $(RTL_FILES) syn/elab.tcl
 include dv/builds.mk
 
 # TESTS
-test: $(ALL_BINARIES)
+# A group's target builds the benches that its lines of the test list name.
+TEST_GROUPS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests.list | sort -u)
+group_binaries = $(addprefix $(BUILD)/,$(shell awk -v group=$(1) '$$1 == group {print $$3}' dv/tests.list | sort -u))
+LISTED_BINARIES := $(addprefix $(BUILD)/,$(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$3}' dv/tests.list | sort -u))
+
+# The 160-lane benches take longest to build, so they start first
+test: $(foreach bench,$(BENCHES),$(if $(findstring 160/,$(bench)),$(bench))) $(BENCHES) $(LISTED_BINARIES)
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh all
 
-test-ctl: $(CTL_BINARIES)
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh ctl
-
-test-mlse: $(MLSE_BINARIES)
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh mlse
-
-test-ffe: $(FFE_BINARIES)
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh ffe
-
-test-top: $(TOP_BINARIES)
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh top
+define test_group
+.PHONY: test-$(1)
+test-$(1): $(call group_binaries,$(1))
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh $(1)
+endef
+$(foreach group,$(TEST_GROUPS),$(eval $(call test_group,$(group))))
 
 # MUTANTS (deliberate test bugs, applied to copies)
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
+	+BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,9 +1,33 @@
-# Verilator builds of the testbenches: name, top module, parameters, sources
+# Verilator builds of the testbenches, one per configuration.
+
+# BUILD RULE
+# $(call vbuild,name,top module,parameters,sources[,C++ optimisation])
+# Verilation and the C++ compile are separate rules so that the compile joins the jobserver
+# of the calling make and every bench shares the same job slots.
 define vbuild
-$(BUILD)/$(1)/V$(2): $(RTL_FILES) $(DV_FILES) $(wildcard dv/unit/*/*.svh dv/top/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
+$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(VFLAGS) --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	@touch $$@
+
+$(BUILD)/$(1)/V$(2): $(BUILD)/$(1)/V$(2).mk
+	+$(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) $$(call huge_at_o0,$(BUILD)/$(1),V$(2)) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+
+BENCHES += $(BUILD)/$(1)/V$(2)
 endef
+
+# C++ optimisation of the model code. The run-once initial code always builds at -O0.
+cxx_opt = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1
+CXX_OPT ?= -O1
+
+# A file that defines a testbench or assertion-sampling function of more than 50,000 lines
+# builds at -O0. The inlined test tasks and the postponed-region sampling of every assertion
+# operand make such functions; gcc needs about ten minutes for one at -O1 and 40 s at -O0,
+# and the 160-lane latency test ran as fast either way. The per-cycle model code keeps
+# OPT_FAST. Expanded at recipe time, after Verilation.
+HUGE_COLD := ^(VL_ATTR_COLD )?void [A-Za-z0-9_]*(___eval_postponed|____VbeforeTrig_|___eval_initial__)
+huge_files = $(notdir $(shell awk '/^(VL_ATTR_COLD )?void / {cold = /$(HUGE_COLD)/; start = FNR} /^}/ && cold && FNR - start > 50000 {print FILENAME; nextfile}' $(1)/*.cpp))
+huge_at_o0 = $(foreach file,$(call huge_files,$(1)),'--eval=$(file:.cpp=.o): private override OPT_FAST = -O0' '--eval=$(file:.cpp=.o): private override VK_PCH_I_FAST = -include $(2)__pch.h')
 
 TB_PKG := dv/tb/stg_tb_pkg.sv dv/tb/stg_apb_if.sv
 REF_PKG := dv/ref/stg_ref_pkg.sv
@@ -12,13 +36,11 @@ IF_BLK := rtl/pkg/stg_pkg.sv rtl/if/stg_blk_if.sv rtl/if/stg_set_if.sv
 # ENVIRONMENT AND REFERENCE MODEL
 $(eval $(call vbuild,env,stg_env_smoke_tb,,$(TB_PKG) dv/unit/env/stg_env_smoke_tb.sv))
 $(eval $(call vbuild,ref,stg_ref_selftest,,rtl/pkg/stg_pkg.sv $(REF_PKG) dv/ref/stg_ref_selftest.sv))
-ENV_BINARIES := $(BUILD)/env/Vstg_env_smoke_tb $(BUILD)/ref/Vstg_ref_selftest
 
 # CONTROL PLANE
 $(eval $(call vbuild,ctl_lr,stg_ctl_tb,-GSHORT_REACH=0,-f dv/unit/ctl/ctl.f))
 $(eval $(call vbuild,ctl_sr,stg_ctl_tb,-GSHORT_REACH=1,-f dv/unit/ctl/ctl.f))
 $(eval $(call vbuild,regs_header,stg_regs_header_tb,-Isw,rtl/pkg/stg_pkg.sv dv/unit/ctl/stg_ctl_tb_pkg.sv dv/unit/regs_header/stg_regs_header_tb.sv dv/unit/regs_header/stg_regs_header.c -CFLAGS -I$(CURDIR)/sw))
-CTL_BINARIES := $(BUILD)/ctl_lr/Vstg_ctl_tb $(BUILD)/ctl_sr/Vstg_ctl_tb $(BUILD)/regs_header/Vstg_regs_header_tb
 
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv
@@ -26,13 +48,11 @@ $(eval $(call vbuild,ffe_lr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b0,$(FFE_SOURCE
 $(eval $(call vbuild,ffe_sr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b1,$(FFE_SOURCES)))
 $(eval $(call vbuild,ffe_lr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b0,$(FFE_SOURCES)))
 $(eval $(call vbuild,ffe_sr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b1,$(FFE_SOURCES)))
-FFE_BINARIES := $(foreach b,ffe_lr16 ffe_sr16 ffe_lr32 ffe_sr32,$(BUILD)/$(b)/Vstg_ffe_tb)
 
 # MLSE
 MLSE_SOURCES := $(IF_BLK) $(wildcard rtl/mlse/*.sv) rtl/sva/stg_mlse_chk.sv $(REF_PKG) dv/unit/mlse/stg_mlse_tb.sv
 $(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES)))
 $(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES)))
-MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb $(BUILD)/mlse32/Vstg_mlse_tb
 
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
@@ -44,20 +64,3 @@ $(eval $(call vbuild,top_lr16,stg_top_tb,-GLANES=16 -GVARIANT=0 -Idv/top,$(TOP_L
 $(eval $(call vbuild,top_lr32,stg_top_tb,-GLANES=32 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr160,stg_top_tb,-GLANES=160 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,ser_lr160,stg_ser_tb,-GLANES=160,$(TOP_LR) $(TB_PKG) dv/top/stg_ser_tb.sv))
-TOP_BINARIES := $(foreach b,top_sr32 top_sr160 top_lr16 top_lr32 top_lr160,$(BUILD)/$(b)/Vstg_top_tb) \
-	$(BUILD)/ser_lr160/Vstg_ser_tb
-
-# Mutant runs build one bench per unit to keep each run short
-ifdef MUTANT_QUICK
-CTL_BINARIES := $(BUILD)/ctl_lr/Vstg_ctl_tb
-FFE_BINARIES := $(BUILD)/ffe_lr16/Vstg_ffe_tb $(BUILD)/ffe_sr16/Vstg_ffe_tb
-MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb
-TOP_BINARIES := $(BUILD)/top_sr32/Vstg_top_tb $(BUILD)/top_lr32/Vstg_top_tb
-endif
-
-ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(TOP_BINARIES)
-
-build-test-ctl: $(CTL_BINARIES)
-build-test-mlse: $(MLSE_BINARIES)
-build-test-ffe: $(FFE_BINARIES)
-build-test-top: $(TOP_BINARIES)
