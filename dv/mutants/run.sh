@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Applies each mutant of the named units to a copy of the tree and runs the unit's tests there.
+# Applies each mutant of the named units to a copy of the tree, builds the benches of the unit's tests there and runs them.
 set -u
 build=${BUILD:-build}
 table=dv/mutants/mutants.tsv
@@ -8,34 +8,67 @@ mkdir -p "$build/mutants"
 report="$build/mutants/report.txt"
 : >"$report"
 
+# Tests of a unit come from unit_tests.txt; a unit not named there runs every test of the
+# group that the table's test column names.
+unit_tests() {
+  local unit=$1 target=$2 tests
+  tests=$(awk -v unit="$unit" '$1 == unit {$1 = ""; print}' dv/mutants/unit_tests.txt)
+  if [ -z "${tests// /}" ]; then
+    tests=$(awk -v group="${target#test-}" '$1 == group {print $2}' dv/tests.list)
+  fi
+  echo $tests
+}
+
 run_row() {
-  local id=$1 unit=$2 location=$3 old=$4 new=$5 test=$6
-  local copy="$MUTANT_BUILD/$id"
+  local id=$1 unit=$2 location=$3 old=$4 new=$5 target=$6
+  local copy="$MUTANT_BUILD/$id" tests binaries result verdict test
+  tests=$(unit_tests "$unit" "$target")
+  binaries=$(for test in $tests; do
+    awk -v name="$test" '$2 == name {print "build/" $3}' dv/tests.list
+  done | sort -u)
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 tar -cf - | tar -xf - -C "$copy"
   if ! python3 dv/mutants/apply.py "$copy/${location%:*}" "${location##*:}" "$old" "$new"; then
-    echo "$id $unit LINE-GONE"
+    echo "$id $unit NOT-RUN (line gone)"
     return
   fi
-  if ! make -C "$copy" BUILD=build MUTANT_QUICK=1 "build-$test" >"$copy/build.log" 2>&1; then
-    echo "$id $unit BUILD-ERROR"
-  elif TESTS_BUILT_ONLY=1 make -C "$copy" BUILD=build MUTANT_QUICK=1 JOBS=2 "$test" >"$copy/test.log" 2>&1; then
-    echo "$id $unit SURVIVED"
-  else
-    echo "$id $unit KILLED"
+
+  # BUILD
+  if [ -z "$binaries" ]; then
+    echo "$id $unit NOT-RUN (no tests)"
+    return
   fi
+  if ! make -C "$copy" BUILD=build $binaries >"$copy/build.log" 2>&1; then
+    echo "$id $unit NOT-RUN (build error, see $copy/build.log)"
+    return
+  fi
+
+  # TESTS, in order, until one fails
+  verdict=SURVIVED
+  for test in $tests; do
+    result=$(cd "$copy" && BUILD=build JOBS=1 dv/run_tests.sh "$test" | grep -E '^(PASS|FAIL) ')
+    case "$result" in
+      PASS*) ;;
+      *time-out* | *"missing binary"* | "") verdict="NOT-RUN (no result from $test)" ;;
+      FAIL*)
+        verdict="KILLED by $test"
+        break
+        ;;
+    esac
+  done
+  echo "$id $unit $verdict"
   rm -rf "$copy/build"
 }
-export -f run_row
+export -f run_row unit_tests
 export MUTANT_BUILD=$build/mutants
 
 grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit location class old new test; do
   case "$units" in *" $unit "*) printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$location" "$old" "$new" "$test" ;; esac
-done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_row "$@"' _ | tee "$report"
+done | xargs -0 -n 6 -P "${MUTANT_JOBS:-2}" bash -c 'run_row "$@"' _ | tee "$report"
 
 killed=$(grep -c KILLED "$report")
 survived=$(grep -c SURVIVED "$report")
-errors=$(grep -c -e BUILD-ERROR -e LINE-GONE "$report")
-echo "mutants: $killed killed, $survived survived, $errors not run"
-[ "$survived" -eq 0 ] && [ "$errors" -eq 0 ] && [ "$killed" -gt 0 ]
+not_run=$(grep -c NOT-RUN "$report")
+echo "mutants: $killed killed, $survived survived, $not_run not run"
+[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$killed" -gt 0 ]
