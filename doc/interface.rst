@@ -343,10 +343,16 @@ at the end of each window; ``agc_window`` is read from the set of the block at t
 the window. At the end of the window ``mean = min(255, M >> (agc_window + 4))``, where M
 is the sum of ``m`` over the window. Then:
 
-* if ``agc_en``: ``vga_code`` decreases by one if ``mean > agc_target + agc_deadband``
-  and increases by one if ``mean < agc_target - agc_deadband``, saturating at 0 and 63;
+* if ``agc_en`` of the window's set is 1 and the input ``agc_run`` is 1 on the cycle the
+  window ends: ``vga_code`` decreases by one if ``mean > agc_target + agc_deadband`` and
+  increases by one if ``mean < agc_target - agc_deadband``, saturating at 0 and 63;
 * signal detect is set if ``mean >= sd_assert`` and cleared if ``mean < sd_deassert``,
   otherwise it holds; when both conditions hold, set wins. It resets to 0. Its falling edge is the loss-of-signal event.
+
+The sequencer drives ``agc_run`` so that the gain moves only in its AGC and tracking
+states; the core ties it to 1 until the sequencer is built. Signal detect does not depend
+on ``agc_run``. The default window of 64 cycles lets the AGC close an error of 16 codes
+(4 dB) within 1,024 cycles, inside ``t_agc``.
 
 The window counter advances once per cycle with the block at the trim output and starts
 at 0 on the first cycle after the DSP reset. A window ends on the cycle the counter is at
@@ -483,9 +489,17 @@ For each slicer block, with decisions d and errors e:
 
    pd_k   = e_k * a(d_{k-1}) - e_{k-1} * a(d_k)       k = 1 .. LANES-1
    pd_sum = sum of pd_k                               20 bits signed
+   c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
-Lane 0 is left out, so the detector needs nothing from the previous block.
-``pd_in = pd_sum`` for a valid block and 0 for an invalid one.
+Lane 0 is left out of ``pd_sum``, so the detector needs nothing from the previous block.
+``c`` is the closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other
+clock-recovery field come from the set named by the block's tag.
+
+The loop takes in a block when it is valid and the input ``cdr_hold`` is 0 on the cycle
+the block is at the loop filter input. ``pd_in = pd_sum`` for a block taken in and 0
+otherwise. While ``cdr_hold`` is 1, ``theta`` therefore keeps moving by ``f``, and ``f``,
+the eye state, the run classifier, the lock window and an escape ramp all hold. The
+sequencer drives ``cdr_hold``. The core ties it to 0 until the sequencer is built.
 
 Loop filter
 ~~~~~~~~~~~
@@ -498,19 +512,21 @@ tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
 
 .. code-block:: text
 
-   p     = clamp(sh(pd_in, kp), -(pmax << 12), +(pmax << 12))
+   p     = clamp(sh(pd_in, kp) + r, -(pmax << 12), +(pmax << 12))
    i     = sh(pd_in, ki)
-   aid   = faid_en ? (late ? -(faid_step << 6) : early ? (faid_step << 6) : 0) : 0
+   aid   = faid_en ? (late slip ? -(faid_step << 6) : early slip ? (faid_step << 6) : 0) : 0
    theta = (theta + f + p) mod 2^23
    f     = clamp(f + i + aid, -FREQ_MAX, +FREQ_MAX)
    pi_code = theta[22:16], registered once more
 
+``r`` is the escape ramp (``esc_step << 12`` while a ramp applies to the block, else 0),
+and the slips are those classified on the same block (see `Eye runs and cycle slips`_).
 ``theta`` uses the old value of ``f``. The ``pd_in`` of a block captured on input edge n
-updates ``theta`` on edge n + L - 2 and so reaches ``pi_code`` after edge n + L - 1, where
-L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps
-the code step within one code of the frequency path's own step
-``floor(theta + f) - floor(theta)``; this is the phase-code step bound. The tracking gear
-keeps ``pmax`` <= 16.
+updates ``theta`` on edge n + L - 2 and so reaches ``pi_code`` after edge n + L - 1,
+where L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps the code
+step within one code of the frequency path's own step ``floor(theta + f) -
+floor(theta)``; this is the phase-code step bound. Because the ramp is inside the clamp,
+the bound holds during a ramp too. The tracking gear keeps ``pmax`` <= 16.
 
 With ``cdr_manual`` = 1, ``f`` holds, ``p`` and the aid are not applied, and ``theta``
 moves one code per cycle towards ``manual_code``: with ``dist`` the 7-bit signed value of
@@ -519,41 +535,152 @@ moves one code per cycle towards ``manual_code``: with ``dist`` the 7-bit signed
 from the current ``theta`` and ``f``, so neither switch steps the code. No commit writes
 ``theta`` or ``f``.
 
-Cycle slips and frequency aid
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Eye runs and cycle slips
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The detector's S-curve is close to a sawtooth, negative when sampling late, with its edge
-at half a UI. A slip is a jump across the edge between two consecutive valid blocks, with
-``T = slip_thr``:
+Away from the eye the detector's S-curve has stable false zeros and stays small over much
+of the UI, so slips are found from the eye instead. Each block taken in updates the eye
+state ``E`` (1 open, 0 closed, reset 0):
 
-* late slip: previous valid ``pd_in < -T`` and this one ``> +T`` (the sampling point
-  drifts later, so ``f`` is too high);
-* early slip: previous ``> +T`` and this one ``< -T``.
+* ``E = 1`` if ``c < eye_open``;
+* otherwise ``E = 0`` if ``c > eye_closed``;
+* otherwise ``E`` holds.
 
-The previous valid value resets to 0, and ``T`` comes from the set of the block being
-judged. Slips are detected in both gears. The aid acts only
-when ``faid_en`` is 1 (acquisition gear).
+Blocks that are not taken in leave ``E`` and the run state unchanged. An open run is a
+sequence of blocks taken in with ``E = 1``, and a closed run one with ``E = 0``. With
+``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of ``pd_in`` is late when ``S <
+0``, early when ``S > 0`` and none when ``S = 0`` (the detector is negative when sampling
+late). The entry side of an open run is the side of the sum over its first R blocks, and
+its exit side the side of the sum over its last R blocks; a run shorter than R uses all
+its blocks for both.
+
+A closed run is judged once the open run after it has its entry side, that is on its
+R-th block, or on its last block if it is shorter:
+
+* late slip: the open run before the closed run left on the late side and the one after
+  it entered on the early side. The sampling point drifts later, so ``f`` is too high.
+* early slip: left on the early side and entered on the late side.
+* excursion: anything else, including a first open run since reset. An excursion steps
+  nothing.
+
+The state is a pending flag, the exit side of the last open run (reset none), the entry
+sum and count of the current open run and the ``pd_in`` of its previous block. On a block
+taken in, with ``E`` before and after the block:
+
+.. list-table:: Run classifier per block taken in
+   :header-rows: 1
+
+   * - ``E`` before, after
+     - action
+   * - 0, 1
+     - a new open run: entry sum = ``pd_in``, count = 1, pending = (stored exit side is
+       not none)
+   * - 1, 1
+     - if count < R: add ``pd_in`` to the entry sum and count it; if pending and the count
+       reaches R, judge with the stored exit side and the entry side, and clear pending
+   * - 1, 0
+     - the open run ended with the previous block: if pending, judge with the entry sum so
+       far and clear pending; store the exit side of the sum of ``pd_in`` of the run's last
+       min(R, length) blocks
+   * - 0, 0
+     - nothing
+
+A slip is counted, drives the aid and appears on the ``slip_late`` or ``slip_early``
+output one cycle after its block is at the loop filter input, unless it is masked. Slips
+are masked while an escape ramp is on and for ``CDR_ESCAPE_DELAY`` = 32 cycles after it
+ends; a masked slip has no effect. Slips are counted in both gears and in manual mode; the
+aid acts only when ``faid_en`` of the block's set is 1 (acquisition gear) and not in manual
+mode.
 
 Lock detector
 ~~~~~~~~~~~~~
 
-A lock window is ``2^lock_window`` cycles, with its own counter. Over a window the
-detector accumulates ``P`` = sum of ``pd_in`` and counts slips (saturating at 255), and it
-notes ``f`` at the start. At the end of the window, with ``mean = |P| >> lock_window``
-and ``drift = |f - f_start|``:
+A lock window is ``2^lock_window`` blocks taken in, counted by its own counter that
+advances with each block taken in at the loop filter input and resets to 0. Over a window
+the detector accumulates ``P`` = sum of ``pd_in`` and ``C`` = sum of ``c``, counts the
+slips (saturating at 255) and notes ``f`` at the start. The window ends on the block at
+which the count reaches at least ``2^lock_window - 1``, using that block's set, and is
+judged on the next cycle with:
 
-* good: no slip, ``mean <= lock_pd_thr`` and ``drift <= lock_f_thr``;
-* bad: ``slips >= lol_slips`` or ``mean > lol_pd_thr`` or ``drift > lol_f_thr``.
+.. code-block:: text
+
+   mean   = |P| >> lock_window
+   closed = (16 * C) >> lock_window                   mean closed lanes, 1/16 lane
+   drift  = |f - f_start|
+
+* good: no slip, ``closed <= lock_eye_thr``, ``mean <= lock_pd_thr`` and ``drift <=
+  lock_f_thr``;
+* bad: ``slips >= lol_slips``, or ``closed > lock_eye_thr`` (the eye closed on average),
+  or ``mean > lol_pd_thr``, or ``drift > lol_f_thr``.
 
 Lock (reset 0) rises at the end of ``lock_good + 1`` consecutive good windows and falls at
-the end of a bad window. The window counter advances once per cycle with ``pd_in`` at the
-loop filter input and resets to 0. The window ends on the update where the count reaches
-at least ``2^lock_window - 1``, using that block's set, and is judged on the next cycle,
-so lock changes one edge later. ``drift`` is ``f`` after this window's last update minus
-``f`` after the previous window's last update. A window that is both good and bad counts
-as bad, and a window that is not good restarts the count of good windows. The fall of lock is the loss-of-lock event. Requiring a window
-free of slips keeps lock from being declared, or held, while the loop slips cycles with a
-near-zero mean.
+the end of a bad window. A window that is both good and bad counts as bad, and a window
+that is not good restarts the count of good windows. A block at the loop filter input
+on cycle t is accumulated on the edge that ends cycle t + 1, the window is judged on
+cycle t + 2 and lock changes on the edge that ends it. ``drift`` compares ``f`` on the
+judging cycle with ``f`` on the previous judging cycle (0 after reset), so it includes the
+window's last update. The fall of lock is the loss-of-lock event. Requiring a window free
+of slips and an open eye keeps lock from being declared, or held, while the loop slips
+cycles or sits on a false zero.
+
+False-lock escape
+~~~~~~~~~~~~~~~~~
+
+A window judged with ``faid_en`` = 1, ``cdr_manual`` = 0 and ``esc_step`` != 0 in the set
+of its last block, no slip and ``closed > lock_eye_thr`` starts an escape ramp on the
+edge that ends the judging cycle, unless one is on. The ramp remembers that set's tag and
+counts its blocks. While it is on, for each block at the loop filter input:
+
+* a block whose tag differs from the ramp's (a flip, which includes a gear shift), or
+  whose set has ``cdr_manual`` = 1 or ``faid_en`` = 0, ends the ramp and gets ``r = 0``;
+* a block not taken in gets ``r = 0`` and the ramp holds;
+* a block taken in with ``E = 1`` after it, once the ramp has applied to at least
+  ``CDR_ESCAPE_DELAY`` blocks, ends the ramp and gets ``r = 0``;
+* any other block gets ``r = esc_step << 12`` and is counted.
+
+The ramp therefore moves ``theta`` later by ``esc_step`` sixteenths of a code per cycle
+(within the clamp with ``p``) and stops at the first open block that it can have caused.
+A ramp ends on the edge that ends the cycle of the block that ends it, and the 32-cycle
+mask counts from that edge. A DSP reset ends a ramp.
+
+Measured S-curve and eye
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The defaults of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` come from a
+sweep of the phase code over all 128 codes in the clock-recovery unit testbench, with the
+channel of the pulse tables, at 32 lanes, zero ppm and no noise, 200 blocks per code. The
+slicer had the preset taps of the test cases (LR with the MLSE off). ``c`` is the mean over
+the blocks at ``eye_thr`` = 12.
+
+.. list-table:: Zeros of the mean ``pd_sum`` and the eye against the phase code
+   :header-rows: 1
+
+   * - channel and taps
+     - stable zeros (mean ``c``)
+     - unstable zeros
+     - codes where no block has ``c`` > 0
+   * - SR, preset taps
+     - 61.7 eye (0), 8.6 (10.0), 104.3 (9.8)
+     - 19.0, 99.4, 120.4
+     - 52 to 72
+   * - LR, preset taps
+     - 56.1 eye (0), 2.9 and 5.2 (7.5), where ``|pd_sum|`` stays below 45 from code 0 to 8
+     - 0.7, 3.1, 23.5
+     - 47, 49 to 65
+   * - SR, main tap only
+     - 12.3 (9.9), 78.2 (6.5), 113.3 (10.0)
+     - 26.2, 101.5, 125.5
+     - none
+   * - LR, main tap only
+     - 31.6 (0.9), 120.1 (7.8)
+     - 13.8, 119.9
+     - none
+
+With the preset taps, the eye is open at ``c`` = 0 over about 20 codes around the eye
+centre, and the false zeros read a mean ``c`` of 7 to 10, so ``eye_open`` = 1 (open at
+``c`` = 0) and ``eye_closed`` = 6 separate them with margin for noise. ``lock_eye_thr`` = 48
+(3 lanes on average) sits between. With only the main tap the eye does not open, so
+acquisition needs the preset taps.
 
 Adaptation
 ----------
@@ -898,7 +1025,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 0, 10
    * - 9
      - [0] agc_en, [11:8] agc_window, [23:16] agc_target, [31:24] agc_deadband
-     - 0, 8, 24, 2
+     - 0, 6, 24, 2
    * - 10
      - [7:0] sd_assert, [15:8] sd_deassert
      - 8, 4
@@ -912,8 +1039,8 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [0] cdr_manual, [14:8] manual_code, [19:16] ctle_code
      - 0, 0, 8
    * - 14
-     - [15:0] slip_thr
-     - 2000
+     - [7:0] eye_thr, [12:8] eye_open, [20:16] eye_closed, [31:24] lock_eye_thr
+     - 12, 1, 6, 48
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
      - 10, 1, 4, 64
@@ -921,8 +1048,8 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [15:0] lol_pd_thr, [31:16] lock_f_thr
      - 256, 4096
    * - 17
-     - [15:0] lol_f_thr
-     - 16384
+     - [15:0] lol_f_thr, [23:16] esc_step
+     - 16384, 4
    * - 18, 19
      - acquisition gear preset, laid out as bank words 29 and 30
      - kp 12, ki 22, pmax 64, faid_en 1, faid_step 32
