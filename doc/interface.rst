@@ -521,6 +521,10 @@ tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
 
 ``r`` is the escape ramp (``esc_step << 12`` while a ramp applies to the block, else 0),
 and the slips are those classified on the same block (see `Eye runs and cycle slips`_).
+For a block that the ramp applies to, the loop filter uses 0 in place of ``pd_in`` (so
+``p = clamp(r)`` and ``i = 0``); the eye state, the run classifier and the lock window
+still use ``pd_in``. Otherwise the detector at a false zero pulls against the ramp, and at
+160 lanes ``p`` and ``i`` cancel it.
 ``theta`` uses the old value of ``f``. The ``pd_in`` of a block captured on input edge n
 updates ``theta`` on edge n + L - 2 and so reaches ``pi_code`` after edge n + L - 1,
 where L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps the code
@@ -563,6 +567,10 @@ R-th block, or on its last block if it is shorter:
 * excursion: anything else, including a first open run since reset. An excursion steps
   nothing.
 
+Because a closed run is judged rather than an open one, a single slip out of lock is seen
+even though the open run before it began at acquisition. With the default ``lol_slips`` of
+1, one slip ends lock.
+
 The state is a pending flag, the exit side of the last open run (reset none), the entry
 sum and count of the current open run and the ``pd_in`` of its previous block. On a block
 taken in, with ``E`` before and after the block:
@@ -584,6 +592,10 @@ taken in, with ``E`` before and after the block:
        min(R, length) blocks
    * - 0, 0
      - nothing
+
+The acquisition preset's ``faid_step`` of 255 steps ``f`` by about a quarter code per
+cycle per slip, so from 300 ppm at 160 lanes (6.144 codes per cycle) about 25 slips bring
+``f`` into the loop's own pull-in range.
 
 A slip is counted, drives the aid and appears on the ``slip_late`` or ``slip_early``
 output one cycle after its block is at the loop filter input, unless it is masked. Slips
@@ -1043,7 +1055,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 12, 1, 6, 48
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
-     - 10, 1, 4, 64
+     - 10, 1, 1, 64
    * - 16
      - [15:0] lol_pd_thr, [31:16] lock_f_thr
      - 256, 4096
@@ -1052,7 +1064,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 16384, 4
    * - 18, 19
      - acquisition gear preset, laid out as bank words 29 and 30
-     - kp 12, ki 22, pmax 64, faid_en 1, faid_step 32
+     - kp 12, ki 22, pmax 64, faid_en 1, faid_step 255
    * - 20, 21
      - tracking gear preset, laid out as bank words 29 and 30
      - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0
