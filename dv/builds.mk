@@ -34,6 +34,17 @@ $(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES)))
 $(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES)))
 MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb $(BUILD)/mlse32/Vstg_mlse_tb
 
+# CLOCK RECOVERY AND AGC
+CDR_SOURCES := rtl/pkg/stg_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/trim/*.sv) rtl/ffe/stg_ffe.sv \
+	rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv $(wildcard rtl/slicer/*.sv) $(wildcard rtl/cdr/*.sv) \
+	rtl/sva/stg_trim_chk.sv rtl/sva/stg_ffe_chk.sv rtl/sva/stg_slicer_chk.sv rtl/sva/stg_cdr_chk.sv \
+	$(TB_PKG) dv/unit/cdr/stg_cdr_tb.sv
+$(eval $(call vbuild,cdr_lr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b0,$(CDR_SOURCES)))
+$(eval $(call vbuild,cdr_sr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b1,$(CDR_SOURCES)))
+$(eval $(call vbuild,cdr_lr160,stg_cdr_tb,-GLANES=160 -GVARIANT=1\'b0,$(CDR_SOURCES)))
+$(eval $(call vbuild,cdr_sr160,stg_cdr_tb,-GLANES=160 -GVARIANT=1\'b1,$(CDR_SOURCES)))
+CDR_BINARIES := $(BUILD)/cdr_lr32/Vstg_cdr_tb $(BUILD)/cdr_sr32/Vstg_cdr_tb
+
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
 TOP_LR := -f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f
@@ -55,9 +66,10 @@ MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb
 TOP_BINARIES := $(BUILD)/top_sr32/Vstg_top_tb $(BUILD)/top_lr32/Vstg_top_tb
 endif
 
-ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(TOP_BINARIES)
+ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(CDR_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(TOP_BINARIES)
 
 build-test-ctl: $(CTL_BINARIES)
 build-test-mlse: $(MLSE_BINARIES)
 build-test-ffe: $(FFE_BINARIES)
+build-test-cdr: $(CDR_BINARIES)
 build-test-top: $(TOP_BINARIES)

@@ -1,5 +1,6 @@
 rtl/pkg/stg_pkg.sv
 rtl/cdr/stg_cdr.sv
+rtl/cdr/stg_cdr_freq.sv
 rtl/cdr/stg_cdr_lock.sv
 rtl/cdr/stg_cdr_loop.sv
 rtl/cdr/stg_cdr_pd.sv

@@ -184,7 +184,7 @@
 #define STG_CTRL_DECODE         11u
 #define STG_CTRL_EPOCH          12u
 #define STG_CTRL_CDR            13u
-#define STG_CTRL_SLIP           14u
+#define STG_CTRL_EYE            14u
 #define STG_CTRL_LOCK0          15u
 #define STG_CTRL_LOCK1          16u
 #define STG_CTRL_LOCK2          17u
@@ -232,8 +232,14 @@
 #define STG_CTRL_MANUAL_CODE_MASK       0x00007F00u
 #define STG_CTRL_CTLE_CODE_SHIFT        16u
 #define STG_CTRL_CTLE_CODE_MASK         0x000F0000u
-#define STG_CTRL_SLIP_THR_SHIFT         0u
-#define STG_CTRL_SLIP_THR_MASK          0x0000FFFFu
+#define STG_CTRL_EYE_THR_SHIFT          0u
+#define STG_CTRL_EYE_THR_MASK           0x000000FFu
+#define STG_CTRL_EYE_OPEN_SHIFT         8u
+#define STG_CTRL_EYE_OPEN_MASK          0x00001F00u
+#define STG_CTRL_EYE_CLOSED_SHIFT       16u
+#define STG_CTRL_EYE_CLOSED_MASK        0x001F0000u
+#define STG_CTRL_LOCK_EYE_THR_SHIFT     24u
+#define STG_CTRL_LOCK_EYE_THR_MASK      0xFF000000u
 #define STG_CTRL_LOCK_WINDOW_SHIFT      0u
 #define STG_CTRL_LOCK_WINDOW_MASK       0x0000000Fu
 #define STG_CTRL_LOCK_GOOD_SHIFT        4u
@@ -248,6 +254,8 @@
 #define STG_CTRL_LOCK_F_THR_MASK        0xFFFF0000u
 #define STG_CTRL_LOL_F_THR_SHIFT        0u
 #define STG_CTRL_LOL_F_THR_MASK         0x0000FFFFu
+#define STG_CTRL_ESC_STEP_SHIFT         16u
+#define STG_CTRL_ESC_STEP_MASK          0x00FF0000u
 #define STG_CTRL_ADAPT_FREEZE_SHIFT     0u
 #define STG_CTRL_ADAPT_FREEZE_MASK      0x00000001u
 #define STG_CTRL_MU_FFE_SHIFT           8u

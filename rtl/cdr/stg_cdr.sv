@@ -8,6 +8,7 @@ module stg_cdr
     input logic rst_dsp_n,
     stg_dec_if.dst in_dec,
     stg_set_if.stage sets,
+    input logic cdr_hold,  // every block counts as invalid for the loop
     output logic [PI_W-1:0] pi_code,
     output logic lock,
     output logic signed [FREQ_W-1:0] freq,
@@ -15,55 +16,100 @@ module stg_cdr
     output logic slip_early
 );
 
+  logic [ERR_W-1:0] eye_thr;
   logic sum_valid;
   logic sum_tag;
   logic signed [PD_W-1:0] pd_sum;
+  logic [EYE_COUNT_W-1:0] closed;
+  logic take;
+  logic signed [PD_W-1:0] pd_in;
+  // Only the clock-recovery fields of the set are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_grp_t ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gear_grp_t gear;
   logic late;
   logic early;
-  gear_grp_t gear;
-  logic manual_mode;
-  logic [PI_W-1:0] manual_code;
+  logic signed [PMAX_SHIFT+8:0] ramp;
+  logic ramp_apply;
+  logic signed [PD_W-1:0] pd_loop;
+  logic escape;
+  logic escape_tag;
 
   // DETECTOR
+  assign eye_thr = in_dec.tag ? sets.set1.ctrl.eye_thr : sets.set0.ctrl.eye_thr;
+
   stg_cdr_pd #(
       .LANES(LANES)
   ) u_pd (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
       .in_dec(in_dec),
+      .eye_thr(eye_thr),
       .sum_valid(sum_valid),
       .sum_tag(sum_tag),
-      .pd_sum(pd_sum)
+      .pd_sum(pd_sum),
+      .closed(closed)
   );
 
-  // SLIPS AND LOCK
+  // LOOP INPUT
+  assign take = sum_valid && !cdr_hold;
+  assign pd_in = take ? pd_sum : '0;
+  assign ctrl = sum_tag ? sets.set1.ctrl : sets.set0.ctrl;
+  assign gear = sum_tag ? sets.set1.gear : sets.set0.gear;
+
+  // SLIPS AND ESCAPE
+  stg_cdr_freq u_freq (
+      .clk_dsp(clk_dsp),
+      .rst_dsp_n(rst_dsp_n),
+      .take(take),
+      .tag(sum_tag),
+      .pd_in(pd_in),
+      .closed(closed),
+      .eye_open(ctrl.eye_open),
+      .eye_closed(ctrl.eye_closed),
+      .esc_step(ctrl.esc_step),
+      .faid_en(gear.faid_en),
+      .manual(ctrl.cdr_manual),
+      .escape(escape),
+      .escape_tag(escape_tag),
+      .late(late),
+      .early(early),
+      .ramp(ramp),
+      .ramp_apply(ramp_apply),
+      .slip_late(slip_late),
+      .slip_early(slip_early)
+  );
+
+  // LOCK
   stg_cdr_lock u_lock (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
       .sets(sets),
-      .sum_valid(sum_valid),
+      .take(take),
       .sum_tag(sum_tag),
-      .pd_sum(pd_sum),
-      .freq(freq),
-      .late(late),
-      .early(early),
+      .pd_in(pd_in),
+      .closed(closed),
       .slip_late(slip_late),
       .slip_early(slip_early),
+      .freq(freq),
+      .escape(escape),
+      .escape_tag(escape_tag),
       .lock(lock)
   );
 
   // LOOP FILTER
-  assign gear = sum_tag ? sets.set1.gear : sets.set0.gear;
-  assign manual_mode = sum_tag ? sets.set1.ctrl.cdr_manual : sets.set0.ctrl.cdr_manual;
-  assign manual_code = sum_tag ? sets.set1.ctrl.manual_code : sets.set0.ctrl.manual_code;
+  // The ramp alone moves theta beyond f, so the detector at the false zero cannot hold it back
+  assign pd_loop = ramp_apply ? '0 : pd_in;
 
   stg_cdr_loop u_loop (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
       .gear(gear),
-      .manual_mode(manual_mode),
-      .manual_code(manual_code),
-      .pd_sum(pd_sum),
+      .manual_mode(ctrl.cdr_manual),
+      .manual_code(ctrl.manual_code),
+      .pd_in(pd_loop),
+      .ramp(ramp),
       .late(late),
       .early(early),
       .pi_code(pi_code),

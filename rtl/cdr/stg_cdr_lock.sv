@@ -1,39 +1,37 @@
-// Cycle slip detector and windowed lock detector of the clock recovery.
+// Windowed lock detector of the clock recovery and the request for an escape ramp.
 module stg_cdr_lock
   import stg_pkg::*;
 (
     input logic clk_dsp,
     input logic rst_dsp_n,
     stg_set_if.stage sets,
-    input logic sum_valid,
+    input logic take,  // stage 3 block is taken in by the loop
     input logic sum_tag,
-    input logic signed [PD_W-1:0] pd_sum,
+    input logic signed [PD_W-1:0] pd_in,
+    input logic [EYE_COUNT_W-1:0] closed,
+    input logic slip_late,  // one cycle after stage 3, with the block's other values below
+    input logic slip_early,
     input logic signed [FREQ_W-1:0] freq,
-    output logic late,  // stage 3 input, for the frequency aid
-    output logic early,
-    output logic slip_late,
-    output logic slip_early,
+    output logic escape,
+    output logic escape_tag,
     output logic lock
 );
 
   localparam int unsigned WINDOW_LOG_W = 4;
-  localparam int unsigned COUNT_W = (1 << WINDOW_LOG_W) - 1;  // longest window 2^15 cycles
+  localparam int unsigned COUNT_W = (1 << WINDOW_LOG_W) - 1;  // longest window 2^15 blocks
   localparam int unsigned ACC_W = PD_W + COUNT_W;
+  localparam int unsigned CLOSED_W = EYE_COUNT_W + COUNT_W + 4;  // 16 * C
   localparam int unsigned SLIP_COUNT_W = 8;
   localparam int unsigned DRIFT_W = FREQ_W + 1;
   localparam int unsigned GOOD_RUN_W = 2;
   localparam logic [SLIP_COUNT_W-1:0] SLIP_COUNT_MAX = '1;
   localparam logic [GOOD_RUN_W-1:0] GOOD_RUN_MAX = '1;
 
-  logic signed [PD_W:0] slip_high;
-  logic signed [PD_W:0] slip_low;
-  logic signed [PD_W-1:0] previous_pd;  // last valid pd_in
-  logic previous_high;
-  logic previous_low;
-
-  // Stage 3 registers
-  logic signed [PD_W-1:0] window_pd;
+  // Stage 4 registers
+  logic window_take;
   logic window_tag;
+  logic signed [PD_W-1:0] window_pd;
+  logic [EYE_COUNT_W-1:0] window_closed;
 
   logic [WINDOW_LOG_W-1:0] window_log;
   logic [COUNT_W-1:0] window_last;
@@ -41,6 +39,8 @@ module stg_cdr_lock
   logic window_end;
   logic signed [ACC_W-1:0] acc_pd;
   logic signed [ACC_W-1:0] acc_pd_next;
+  logic [CLOSED_W-1:0] acc_closed;
+  logic [CLOSED_W-1:0] acc_closed_next;
   logic [SLIP_COUNT_W-1:0] slips;
   logic [SLIP_COUNT_W-1:0] slips_next;
 
@@ -48,104 +48,98 @@ module stg_cdr_lock
   logic judge;
   logic judge_tag;
   logic signed [ACC_W-1:0] total_pd;
+  logic [CLOSED_W-1:0] total_closed;
   logic [SLIP_COUNT_W-1:0] total_slips;
 
-  logic [WINDOW_LOG_W-1:0] judge_log;
-  logic [1:0] lock_good;
-  logic [15:0] lock_pd_thr;
-  logic [15:0] lock_f_thr;
-  logic [7:0] lol_slips;
-  logic [15:0] lol_pd_thr;
-  logic [15:0] lol_f_thr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_grp_t judge_ctrl;
+  gear_grp_t judge_gear;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ACC_W-1:0] magnitude;
   logic [ACC_W-1:0] mean;
+  logic [CLOSED_W-1:0] closed_mean;
   logic signed [DRIFT_W-1:0] freq_change;
   logic [DRIFT_W-1:0] drift;
   logic signed [FREQ_W-1:0] freq_start;
+  logic no_slip;
+  logic eye_closed;
   logic good;
   logic bad;
   logic [GOOD_RUN_W-1:0] good_run;  // consecutive good windows before this one
 
-  // SLIP DETECTOR
-  assign slip_high = (PD_W + 1)'(sum_tag ? sets.set1.ctrl.slip_thr : sets.set0.ctrl.slip_thr);
-  assign slip_low = -slip_high;
-
-  assign previous_high = (PD_W + 1)'(previous_pd) > slip_high;
-  assign previous_low = (PD_W + 1)'(previous_pd) < slip_low;
-  assign late = sum_valid && previous_low && ((PD_W + 1)'(pd_sum) > slip_high);
-  assign early = sum_valid && previous_high && ((PD_W + 1)'(pd_sum) < slip_low);
-
-  // STAGE 3
+  // STAGE 4
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
-      previous_pd <= '0;
-      window_pd   <= '0;
-      window_tag  <= 1'b0;
-      slip_late   <= 1'b0;
-      slip_early  <= 1'b0;
+      window_take <= 1'b0;
+      window_tag <= 1'b0;
+      window_pd <= '0;
+      window_closed <= '0;
     end else begin
-      if (sum_valid) begin
-        previous_pd <= pd_sum;
-      end
-      window_pd  <= pd_sum;
+      window_take <= take;
       window_tag <= sum_tag;
-      slip_late  <= late;
-      slip_early <= early;
+      window_pd <= pd_in;
+      window_closed <= closed;
     end
   end
 
   // LOCK WINDOW
   assign window_log = window_tag ? sets.set1.ctrl.lock_window : sets.set0.ctrl.lock_window;
   assign window_last = COUNT_W'((32'd1 << window_log) - 32'd1);
-  assign window_end = count >= window_last;
+  assign window_end = window_take && (count >= window_last);
 
   assign acc_pd_next = acc_pd + ACC_W'(window_pd);
+  assign acc_closed_next = acc_closed + (CLOSED_W'(window_closed) << 4);
   assign slips_next = (slip_late || slip_early) && (slips != SLIP_COUNT_MAX) ? slips + 1'b1 : slips;
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       count <= '0;
       acc_pd <= '0;
+      acc_closed <= '0;
       slips <= '0;
       judge <= 1'b0;
       judge_tag <= 1'b0;
       total_pd <= '0;
+      total_closed <= '0;
       total_slips <= '0;
     end else if (window_end) begin
       count <= '0;
       acc_pd <= '0;
+      acc_closed <= '0;
       slips <= '0;
       judge <= 1'b1;
       judge_tag <= window_tag;
       total_pd <= acc_pd_next;
+      total_closed <= acc_closed_next;
       total_slips <= slips_next;
     end else begin
-      count  <= count + 1'b1;
-      acc_pd <= acc_pd_next;
-      slips  <= slips_next;
-      judge  <= 1'b0;
+      if (window_take) begin
+        count <= count + 1'b1;
+        acc_pd <= acc_pd_next;
+        acc_closed <= acc_closed_next;
+      end
+      slips <= slips_next;
+      judge <= 1'b0;
     end
   end
 
   // WINDOW JUDGEMENT
-  assign judge_log = judge_tag ? sets.set1.ctrl.lock_window : sets.set0.ctrl.lock_window;
-  assign lock_good = judge_tag ? sets.set1.ctrl.lock_good : sets.set0.ctrl.lock_good;
-  assign lock_pd_thr = judge_tag ? sets.set1.ctrl.lock_pd_thr : sets.set0.ctrl.lock_pd_thr;
-  assign lock_f_thr = judge_tag ? sets.set1.ctrl.lock_f_thr : sets.set0.ctrl.lock_f_thr;
-  assign lol_slips = judge_tag ? sets.set1.ctrl.lol_slips : sets.set0.ctrl.lol_slips;
-  assign lol_pd_thr = judge_tag ? sets.set1.ctrl.lol_pd_thr : sets.set0.ctrl.lol_pd_thr;
-  assign lol_f_thr = judge_tag ? sets.set1.ctrl.lol_f_thr : sets.set0.ctrl.lol_f_thr;
+  assign judge_ctrl = judge_tag ? sets.set1.ctrl : sets.set0.ctrl;
+  assign judge_gear = judge_tag ? sets.set1.gear : sets.set0.gear;
   assign magnitude = total_pd[ACC_W-1] ? ACC_W'(-total_pd) : ACC_W'(total_pd);
-  assign mean = magnitude >> judge_log;
+  assign mean = magnitude >> judge_ctrl.lock_window;
+  assign closed_mean = total_closed >> judge_ctrl.lock_window;
   assign freq_change = DRIFT_W'(freq) - DRIFT_W'(freq_start);
   assign drift = freq_change[DRIFT_W-1] ? DRIFT_W'(-freq_change) : DRIFT_W'(freq_change);
 
-  assign good = (total_slips == '0)
-              && (mean <= ACC_W'(lock_pd_thr))
-              && (drift <= DRIFT_W'(lock_f_thr));
-  assign bad = (total_slips >= lol_slips)
-             || (mean > ACC_W'(lol_pd_thr))
-             || (drift > DRIFT_W'(lol_f_thr));
+  assign no_slip = total_slips == '0;
+  assign eye_closed = closed_mean > CLOSED_W'(judge_ctrl.lock_eye_thr);
+  assign good = no_slip && !eye_closed
+              && (mean <= ACC_W'(judge_ctrl.lock_pd_thr))
+              && (drift <= DRIFT_W'(judge_ctrl.lock_f_thr));
+  assign bad = (total_slips >= judge_ctrl.lol_slips) || eye_closed
+             || (mean > ACC_W'(judge_ctrl.lol_pd_thr))
+             || (drift > DRIFT_W'(judge_ctrl.lol_f_thr));
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -158,7 +152,7 @@ module stg_cdr_lock
         good_run <= '0;
         lock <= 1'b0;
       end else if (good) begin
-        if (good_run >= lock_good) begin
+        if (good_run >= judge_ctrl.lock_good) begin
           lock <= 1'b1;
         end
         if (good_run != GOOD_RUN_MAX) begin
@@ -169,5 +163,10 @@ module stg_cdr_lock
       end
     end
   end
+
+  // FALSE-LOCK ESCAPE
+  assign escape = judge && no_slip && eye_closed && judge_gear.faid_en
+                && !judge_ctrl.cdr_manual && (judge_ctrl.esc_step != '0);
+  assign escape_tag = judge_tag;
 
 endmodule

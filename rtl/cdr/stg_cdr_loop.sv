@@ -7,7 +7,8 @@ module stg_cdr_loop
     input gear_grp_t gear,  // of the stage 3 block's set
     input logic manual_mode,
     input logic [PI_W-1:0] manual_code,
-    input logic signed [PD_W-1:0] pd_sum,
+    input logic signed [PD_W-1:0] pd_in,
+    input logic signed [PMAX_SHIFT+8:0] ramp,
     input logic late,
     input logic early,
     output logic [PI_W-1:0] pi_code,
@@ -30,6 +31,7 @@ module stg_cdr_loop
   logic signed [SCALED_W-1:0] scaled;
   logic signed [SCALED_W-1:0] scaled_p;
   logic signed [SCALED_W-1:0] scaled_i;
+  logic signed [SCALED_W-1:0] pushed;  // proportional step plus the escape ramp
   logic signed [PROP_W-1:0] limit;
   logic signed [PROP_W-1:0] proportional;
   logic signed [INT_W-1:0] integral;
@@ -51,18 +53,19 @@ module stg_cdr_loop
   logic signed [FREQ_W-1:0] freq_auto;
 
   // PROPORTIONAL AND INTEGRAL PATHS
-  assign scaled = {pd_sum, {PHASE_FRAC{1'b0}}};
+  assign scaled = {pd_in, {PHASE_FRAC{1'b0}}};
   assign scaled_p = scaled >>> gear.kp;
   assign scaled_i = scaled >>> gear.ki;
   assign limit = PROP_W'({gear.pmax, {PMAX_SHIFT{1'b0}}});
+  assign pushed = scaled_p + SCALED_W'(ramp);
 
   always_comb begin
-    if (scaled_p > SCALED_W'(limit)) begin
+    if (pushed > SCALED_W'(limit)) begin
       proportional = limit;
-    end else if (scaled_p < -SCALED_W'(limit)) begin
+    end else if (pushed < -SCALED_W'(limit)) begin
       proportional = -limit;
     end else begin
-      proportional = PROP_W'(scaled_p);
+      proportional = PROP_W'(pushed);
     end
   end
 

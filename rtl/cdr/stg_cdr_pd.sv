@@ -7,9 +7,11 @@ module stg_cdr_pd
     input logic clk_dsp,
     input logic rst_dsp_n,
     stg_dec_if.dst in_dec,
+    input logic [ERR_W-1:0] eye_thr,  // of the set of the block at the detector input
     output logic sum_valid,
     output logic sum_tag,
-    output logic signed [PD_W-1:0] pd_sum  // stage 3 input, 0 for an invalid block
+    output logic signed [PD_W-1:0] pd_sum,  // stage 3 input, 0 for an invalid block
+    output logic [EYE_COUNT_W-1:0] closed  // stage 3 input, lanes of 0 to 15 beyond eye_thr
 );
 
   localparam int unsigned TERM_W = ERR_W + 3;  // |pd_k| <= 2 * 3 * 128
@@ -36,12 +38,38 @@ module stg_cdr_pd
   logic tag_2;
   section_t [SECTION_COUNT-1:0] section_sum_2;
 
+  logic [EYE_LANES-1:0] beyond;
+  logic [EYE_COUNT_W-1:0] count;
+  logic [EYE_COUNT_W-1:0] closed_1;
+  logic [EYE_COUNT_W-1:0] closed_2;
+
   // DETECTOR TERMS
   always_comb begin
     term[0] = '0;
     for (int k = 1; k < LANES; k++) begin
       term[k] = term_t'(in_dec.err[k]) * term_t'(sym_value(in_dec.sym[k-1])) -
           term_t'(in_dec.err[k-1]) * term_t'(sym_value(in_dec.sym[k]));
+    end
+  end
+
+  // CLOSED COUNT
+  // |-128| is 128, so the magnitude is one bit wider than the error
+  function automatic logic [ERR_W:0] magnitude_of(err_t error);
+    logic signed [ERR_W:0] wide;
+    wide = (ERR_W + 1)'(error);
+    return wide[ERR_W] ? (ERR_W + 1)'(-wide) : (ERR_W + 1)'(wide);
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < EYE_LANES; k++) begin
+      beyond[k] = magnitude_of(in_dec.err[k]) > {1'b0, eye_thr};
+    end
+  end
+
+  always_comb begin
+    count = '0;
+    for (int k = 0; k < EYE_LANES; k++) begin
+      count = count + EYE_COUNT_W'(beyond[k]);
     end
   end
 
@@ -67,6 +95,7 @@ module stg_cdr_pd
 
   always_ff @(posedge clk_dsp) begin
     group_sum_1 <= group_sum;
+    closed_1 <= count;
   end
 
   // STAGE 2
@@ -93,6 +122,7 @@ module stg_cdr_pd
 
   always_ff @(posedge clk_dsp) begin
     section_sum_2 <= section_sum;
+    closed_2 <= closed_1;
   end
 
   // STAGE 3 SUM
@@ -106,5 +136,6 @@ module stg_cdr_pd
   assign sum_valid = valid_2;
   assign sum_tag = tag_2;
   assign pd_sum = valid_2 ? total : '0;
+  assign closed = closed_2;
 
 endmodule

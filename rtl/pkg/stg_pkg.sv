@@ -45,6 +45,10 @@ package stg_pkg;
   localparam int signed FREQ_MAX = 402653;  // 6.144 codes per cycle, 300 ppm
   localparam int unsigned PMAX_SHIFT = 12;  // pmax field unit 1/16 code
   localparam int unsigned FAID_SHIFT = 6;  // faid_step field unit 2^-10 code per cycle
+  localparam int unsigned EYE_LANES = 16;  // lanes of the closed count
+  localparam int unsigned EYE_COUNT_W = 5;
+  localparam int unsigned CDR_SIDE_BLOCKS = 2;  // blocks that give the side of an open run
+  localparam int unsigned CDR_ESCAPE_DELAY = 32;  // ramp blocks before the eye is looked at
 
   // LATENCIES IN DSP CYCLES
   localparam int unsigned LAT_IN = 1;
@@ -148,7 +152,10 @@ package stg_pkg;
     logic cdr_manual;
     logic [PI_W-1:0] manual_code;
     logic [CTLE_W-1:0] ctle_code;
-    logic [15:0] slip_thr;
+    logic [7:0] eye_thr;
+    logic [4:0] eye_open;
+    logic [4:0] eye_closed;
+    logic [7:0] lock_eye_thr;
     logic [3:0] lock_window;
     logic [1:0] lock_good;
     logic [7:0] lol_slips;
@@ -156,6 +163,7 @@ package stg_pkg;
     logic [15:0] lol_pd_thr;
     logic [15:0] lock_f_thr;
     logic [15:0] lol_f_thr;
+    logic [7:0] esc_step;
     gear_grp_t gear_acq;
     gear_grp_t gear_trk;
     logic adapt_freeze;
@@ -286,7 +294,7 @@ package stg_pkg;
   localparam int unsigned CTRL_DECODE = 11;
   localparam int unsigned CTRL_EPOCH = 12;
   localparam int unsigned CTRL_CDR = 13;
-  localparam int unsigned CTRL_SLIP = 14;
+  localparam int unsigned CTRL_EYE = 14;
   localparam int unsigned CTRL_LOCK0 = 15;
   localparam int unsigned CTRL_LOCK1 = 16;
   localparam int unsigned CTRL_LOCK2 = 17;
@@ -314,7 +322,7 @@ package stg_pkg;
     gear.ki = 5'd22;
     gear.pmax = 8'd64;
     gear.faid_en = 1'b1;
-    gear.faid_step = 8'd32;
+    gear.faid_step = 8'd255;
     return gear;
   endfunction
 
@@ -355,21 +363,25 @@ package stg_pkg;
     ctrl.ofs_track_en = 1'b0;
     ctrl.ofs_mu = 4'd10;
     ctrl.agc_en = 1'b0;
-    ctrl.agc_window = 4'd8;
+    ctrl.agc_window = 4'd6;
     ctrl.agc_target = 8'd24;
     ctrl.agc_deadband = 8'd2;
     ctrl.sd_assert = 8'd8;
     ctrl.sd_deassert = 8'd4;
     ctrl.epoch_log2 = 4'd8;
     ctrl.ctle_code = 4'd8;
-    ctrl.slip_thr = 16'd2000;
+    ctrl.eye_thr = 8'd12;
+    ctrl.eye_open = 5'd1;
+    ctrl.eye_closed = 5'd6;
+    ctrl.lock_eye_thr = 8'd48;
     ctrl.lock_window = 4'd10;
     ctrl.lock_good = 2'd1;
-    ctrl.lol_slips = 8'd4;
+    ctrl.lol_slips = 8'd1;
     ctrl.lock_pd_thr = 16'd64;
     ctrl.lol_pd_thr = 16'd256;
     ctrl.lock_f_thr = 16'd4096;
     ctrl.lol_f_thr = 16'd16384;
+    ctrl.esc_step = 8'd4;
     ctrl.gear_acq = gear_acq_default();
     ctrl.gear_trk = gear_trk_default();
     ctrl.adapt_freeze = 1'b1;

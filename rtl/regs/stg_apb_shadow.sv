@@ -70,7 +70,12 @@ module stg_apb_shadow
         data[14:8]  = value.manual_code;
         data[19:16] = value.ctle_code;
       end
-      5'(CTRL_SLIP):      data[15:0] = value.slip_thr;
+      5'(CTRL_EYE): begin
+        data[7:0]   = value.eye_thr;
+        data[12:8]  = value.eye_open;
+        data[20:16] = value.eye_closed;
+        data[31:24] = value.lock_eye_thr;
+      end
       5'(CTRL_LOCK0): begin
         data[3:0]   = value.lock_window;
         data[5:4]   = value.lock_good;
@@ -81,7 +86,10 @@ module stg_apb_shadow
         data[15:0]  = value.lol_pd_thr;
         data[31:16] = value.lock_f_thr;
       end
-      5'(CTRL_LOCK2):     data[15:0] = value.lol_f_thr;
+      5'(CTRL_LOCK2): begin
+        data[15:0]  = value.lol_f_thr;
+        data[23:16] = value.esc_step;
+      end
       5'(CTRL_GEAR_ACQ0): data = pack_gear(value.gear_acq, 1'b0);
       5'(CTRL_GEAR_ACQ1): data = pack_gear(value.gear_acq, 1'b1);
       5'(CTRL_GEAR_TRK0): data = pack_gear(value.gear_trk, 1'b0);
@@ -160,7 +168,12 @@ module stg_apb_shadow
         result.manual_code = data[14:8];
         result.ctle_code   = data[19:16];
       end
-      5'(CTRL_SLIP):      result.slip_thr = data[15:0];
+      5'(CTRL_EYE): begin
+        result.eye_thr      = data[7:0];
+        result.eye_open     = data[12:8];
+        result.eye_closed   = data[20:16];
+        result.lock_eye_thr = data[31:24];
+      end
       5'(CTRL_LOCK0): begin
         result.lock_window = data[3:0];
         result.lock_good   = data[5:4];
@@ -171,7 +184,10 @@ module stg_apb_shadow
         result.lol_pd_thr = data[15:0];
         result.lock_f_thr = data[31:16];
       end
-      5'(CTRL_LOCK2):     result.lol_f_thr = data[15:0];
+      5'(CTRL_LOCK2): begin
+        result.lol_f_thr = data[15:0];
+        result.esc_step  = data[23:16];
+      end
       5'(CTRL_GEAR_ACQ0): begin
         result.gear_acq.kp      = data[4:0];
         result.gear_acq.ki      = data[12:8];

@@ -1,4 +1,4 @@
-// Assertions of the clock recovery: detector latency, loop recurrence and code step bounds.
+// Assertions of the clock recovery: detector, loop recurrence, code step bounds, slips and ramp.
 module stg_cdr_chk
   import stg_pkg::*;
 #(
@@ -15,6 +15,16 @@ module stg_cdr_chk
     input logic sum_valid,
     input logic sum_tag,
     input logic signed [PD_W-1:0] pd_sum,
+    input logic [EYE_COUNT_W-1:0] closed,
+    input logic take,
+    input logic signed [PD_W-1:0] pd_in,
+    input logic signed [PMAX_SHIFT+8:0] ramp,
+    input logic ramp_apply,
+    input logic signed [PD_W-1:0] pd_loop,
+    input logic ramp_on,
+    input logic ramp_tag,
+    input logic masked,
+    input logic eye,
     input logic [THETA_W-1:0] theta,
     input logic manual,
     input logic signed [FREQ_W-1:0] freq,
@@ -37,10 +47,19 @@ module stg_cdr_chk
     return sum;
   endfunction
 
-  function automatic longint proportional(longint pd, gear_grp_t gear);
+  function automatic int closed_count(err_t [LANES-1:0] err, set_t set);
+    int count;
+    count = 0;
+    for (int k = 0; k < EYE_LANES; k++) begin
+      if ((err[k] < 0 ? -int'(err[k]) : int'(err[k])) > int'(set.ctrl.eye_thr)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic longint proportional(longint pd, longint push, gear_grp_t gear);
     longint scaled;
     longint limit;
-    scaled = (pd * 65536) >>> gear.kp;
+    scaled = ((pd * 65536) >>> gear.kp) + push;
     limit  = longint'(gear.pmax) <<< PMAX_SHIFT;
     return (scaled > limit) ? limit : ((scaled < -limit) ? -limit : scaled);
   endfunction
@@ -56,6 +75,8 @@ module stg_cdr_chk
   logic [SUM_DELAY:1] valid_history;
   logic [SUM_DELAY:1] tag_history;
   longint pd_history[SUM_DELAY];
+  int closed_history[SUM_DELAY];
+  ctrl_grp_t ctrl;
   gear_grp_t gear;
   longint proportional_q;  // p of the block in the loop stage
   logic step_bounded_q;
@@ -67,15 +88,18 @@ module stg_cdr_chk
   int manual_offset;
 
   assign gear = sum_tag ? set1.gear : set0.gear;
+  assign ctrl = sum_tag ? set1.ctrl : set0.ctrl;
 
   always_ff @(posedge clk_dsp) begin
     valid_history <= {valid_history[SUM_DELAY-1:1], in_valid};
     tag_history   <= {tag_history[SUM_DELAY-1:1], in_tag};
     pd_history[0] <= in_valid ? detector(in_sym, in_err) : 0;
+    closed_history[0] <= closed_count(in_err, in_tag ? set1 : set0);
     for (int i = 1; i < SUM_DELAY; i++) begin
       pd_history[i] <= pd_history[i-1];
+      closed_history[i] <= closed_history[i-1];
     end
-    proportional_q <= proportional(longint'(pd_sum), gear);
+    proportional_q <= proportional(longint'(pd_loop), longint'(ramp), gear);
     step_bounded_q <= gear.pmax <= 8'(STEP_PMAX);
     theta_expected_q <= THETA_W'(longint'(theta) + longint'(freq) + proportional_q + THETA_MOD);
     freq_code_q <= PI_W'((longint'(theta) + longint'(freq) + THETA_MOD) >> PHASE_FRAC);
@@ -103,6 +127,13 @@ module stg_cdr_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     (settled > SUM_DELAY) |-> longint'(pd_sum) == pd_history[SUM_DELAY-1]);
 
+  a_closed_count :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > SUM_DELAY) && sum_valid |-> int'(closed) == closed_history[SUM_DELAY-1]);
+
+  a_hold_input :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !take |-> pd_in == '0);
+
   // LOOP FILTER
   a_freq_range :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -127,9 +158,48 @@ module stg_cdr_chk
   a_code_register :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) (settled > 0) |-> pi_code == code_q);
 
-  // SLIPS
+  a_hold_freq :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > LAT_PD) && !take |-> ##2 freq == $past(freq));
+
+  // EYE AND SLIPS
+  a_eye_hold :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !take |=> eye == $past(eye));
+
+  a_eye_open :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    take && (closed < ctrl.eye_open) |=> eye);
+
+  a_eye_closed :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    take && (closed >= ctrl.eye_open) && (closed > ctrl.eye_closed) |=> !eye);
+
   a_slip_exclusive :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !(slip_late && slip_early));
+
+  a_slip_taken :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (slip_late || slip_early) |-> $past(take) && !$past(masked));
+
+  // ESCAPE RAMP
+  a_ramp_on :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (ramp != '0) |-> ramp_on && take && (sum_tag == ramp_tag) && !ctrl.cdr_manual && gear.faid_en);
+
+  a_ramp_value :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (ramp != '0) |-> longint'(ramp) == (longint'(ctrl.esc_step) <<< PMAX_SHIFT));
+
+  a_ramp_flip_ends :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    ramp_on && (sum_tag != ramp_tag) |=> !ramp_on);
+
+  a_ramp_detector_off :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    ramp_apply |-> (pd_loop == '0) && ramp_on);
+
+  a_ramp_masks :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) ramp_on |-> masked);
 
 endmodule
 
@@ -147,6 +217,16 @@ bind stg_cdr stg_cdr_chk #(
     .sum_valid(sum_valid),
     .sum_tag(sum_tag),
     .pd_sum(pd_sum),
+    .closed(closed),
+    .take(take),
+    .pd_in(pd_in),
+    .ramp(ramp),
+    .ramp_apply(ramp_apply),
+    .pd_loop(pd_loop),
+    .ramp_on(u_freq.ramp_on),
+    .ramp_tag(u_freq.ramp_tag),
+    .masked(u_freq.masked),
+    .eye(u_freq.eye),
     .theta(u_loop.theta),
     .manual(u_loop.manual),
     .freq(freq),

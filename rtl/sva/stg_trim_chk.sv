@@ -13,6 +13,7 @@ module stg_trim_chk
     input logic [SLICE_W-1:0]                in_slice,
     input set_t                              set0,
     input set_t                              set1,
+    input logic                              agc_run,
     input logic                              out_valid,
     input logic                              out_tag,
     input logic [  LANES-1:0][ SAMPLE_W-1:0] out_data,
@@ -251,8 +252,8 @@ module stg_trim_chk
 
   assign upper = int'(out_set.ctrl.agc_target) + int'(out_set.ctrl.agc_deadband);
   assign lower = int'(out_set.ctrl.agc_target) - int'(out_set.ctrl.agc_deadband);
-  assign gain_down = window_end && out_set.ctrl.agc_en && window_mean > upper;
-  assign gain_up = window_end && out_set.ctrl.agc_en && window_mean < lower;
+  assign gain_down = window_end && out_set.ctrl.agc_en && agc_run && window_mean > upper;
+  assign gain_up = window_end && out_set.ctrl.agc_en && agc_run && window_mean < lower;
   assign vga_below = (vga_code == '0) ? vga_code : vga_code - 1'b1;
   assign vga_above = (vga_code == '1) ? vga_code : vga_code + 1'b1;
 
@@ -325,6 +326,7 @@ bind stg_trim stg_trim_chk #(
     .in_slice     (in_slice),
     .set0         (sets.set0),
     .set1         (sets.set1),
+    .agc_run      (agc_run),
     .out_valid    (out_blk.valid),
     .out_tag      (out_blk.tag),
     .out_data     (out_blk.data),

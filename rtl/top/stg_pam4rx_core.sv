@@ -162,6 +162,14 @@ module stg_pam4rx_core
   end
   assign in_tag = in_blk.tag;
 
+  // SEQUENCER CONTROLS
+  // The sequencer will drive these; until it exists the loops run freely
+  logic agc_run;
+  logic cdr_hold;
+
+  assign agc_run  = 1'b1;
+  assign cdr_hold = 1'b0;
+
   // DATAPATH
   stg_trim #(
       .LANES(LANES)
@@ -171,6 +179,7 @@ module stg_pam4rx_core
       .in_blk       (in_blk.dst),
       .in_slice     (in_slice),
       .sets         (sets.stage),
+      .agc_run      (agc_run),
       .out_blk      (trim_blk.src),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
@@ -205,6 +214,7 @@ module stg_pam4rx_core
       .rst_dsp_n (rst_dsp_n),
       .in_dec    (slc_dec.dst),
       .sets      (sets.stage),
+      .cdr_hold  (cdr_hold),
       .pi_code   (pi_code),
       .lock      (lock),
       .freq      (freq),

@@ -10,6 +10,7 @@ module stg_trim
            stg_blk_if.dst                            in_blk,
     input  logic            [SLICE_W-1:0]            in_slice,
            stg_set_if.stage                          sets,
+    input  logic                                     agc_run,        // gain steps allowed
            stg_blk_if.src                            out_blk,
     output logic            [  VGA_W-1:0]            vga_code,
     output logic                                     signal_detect,
@@ -195,6 +196,7 @@ module stg_trim
       .rst_dsp_n    (rst_dsp_n),
       .magnitude    (out_magnitude),
       .agc_en       (out_set.ctrl.agc_en),
+      .agc_run      (agc_run),
       .agc_window   (out_set.ctrl.agc_window),
       .agc_target   (out_set.ctrl.agc_target),
       .agc_deadband (out_set.ctrl.agc_deadband),

@@ -11,6 +11,7 @@ module stg_trim_agc
     input  logic                   rst_dsp_n,
     input  logic [MAGNITUDE_W-1:0] magnitude,     // sum of |x_t| over lanes 0 to 15, 0 if invalid
     input  logic                   agc_en,
+    input  logic                   agc_run,       // from the sequencer
     input  logic [   WINDOW_W-1:0] agc_window,    // log2 of the window length in cycles
     input  logic [     MEAN_W-1:0] agc_target,
     input  logic [     MEAN_W-1:0] agc_deadband,
@@ -69,7 +70,7 @@ module stg_trim_agc
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       vga_code <= VGA_RESET;
-    end else if (window_last && agc_en) begin
+    end else if (window_last && agc_en && agc_run) begin
       if (above && (vga_code != '0)) begin
         vga_code <= vga_code - 1'b1;
       end else if (below && (vga_code != VGA_MAX)) begin

@@ -1,0 +1,706 @@
+// Clock recovery and AGC bench: channel model into the real trim, FFE, slicer and clock recovery.
+module stg_cdr_tb;
+  timeunit 1ns; timeprecision 1ps;
+
+  import stg_pkg::*;
+  import stg_tb_pkg::*;
+
+  parameter int LANES = 32;
+  parameter variant_e VARIANT = VARIANT_SR;
+
+  localparam realtime DSP_HALF = 1.506ns;
+  localparam int PI_LATENCY = 4;
+  localparam int EYE_LANES = 16;
+
+  typedef logic [LANES*ADC_W-1:0] adc_block_t;
+
+  // CLOCK AND DEVICE UNDER TEST
+  logic clk_dsp = 1'b0;
+  logic rst_dsp_n = 1'b0;
+  always #(DSP_HALF) clk_dsp = !clk_dsp;
+
+  set_t set0;
+  set_t set1;
+  logic bench_tag = 1'b0;
+  logic cdr_hold = 1'b0;
+  logic agc_run = 1'b1;
+
+  stg_set_if sets ();
+  assign sets.set0 = set0;
+  assign sets.set1 = set1;
+  assign sets.work_tag = bench_tag;
+
+  stg_blk_if #(.LANES(LANES), .WIDTH(ADC_W)) in_blk ();
+  stg_blk_if #(.LANES(LANES), .WIDTH(SAMPLE_W)) trim_blk ();
+  stg_blk_if #(.LANES(LANES), .WIDTH(Y_W)) ffe_blk ();
+  stg_dec_if #(.LANES(LANES)) dec ();
+
+  adc_block_t adc_data = '0;
+  logic [4:0] adc_slice = '0;
+  logic adc_valid = 1'b0;
+  logic [4:0] in_slice;
+  logic [PI_W-1:0] pi_code;
+  logic [VGA_W-1:0] vga_code;
+  logic signal_detect;
+  logic [SLICES-1:0][OFS_W-1:0] offset;
+  logic lock;
+  logic signed [FREQ_W-1:0] freq;
+  logic slip_late;
+  logic slip_early;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      in_blk.valid <= 1'b0;
+      in_blk.tag   <= 1'b0;
+      in_blk.data  <= '0;
+      in_slice     <= '0;
+    end else begin
+      in_blk.valid <= adc_valid;
+      in_blk.tag   <= bench_tag;
+      in_blk.data  <= adc_valid ? adc_data : '0;
+      in_slice     <= adc_slice;
+    end
+  end
+
+  stg_trim #(
+      .LANES(LANES)
+  ) u_trim (
+      .clk_dsp      (clk_dsp),
+      .rst_dsp_n    (rst_dsp_n),
+      .in_blk       (in_blk.dst),
+      .in_slice     (in_slice),
+      .sets         (sets.stage),
+      .agc_run      (agc_run),
+      .out_blk      (trim_blk.src),
+      .vga_code     (vga_code),
+      .signal_detect(signal_detect),
+      .offset       (offset)
+  );
+
+  stg_ffe #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_ffe (
+      .clk_dsp  (clk_dsp),
+      .rst_dsp_n(rst_dsp_n),
+      .in_blk   (trim_blk.dst),
+      .sets     (sets.stage),
+      .out_blk  (ffe_blk.src)
+  );
+
+  stg_slicer #(
+      .LANES(LANES)
+  ) u_slicer (
+      .clk_dsp  (clk_dsp),
+      .rst_dsp_n(rst_dsp_n),
+      .in_blk   (ffe_blk.dst),
+      .sets     (sets.stage),
+      .out_dec  (dec.src)
+  );
+
+  stg_cdr #(
+      .LANES(LANES)
+  ) u_cdr (
+      .clk_dsp   (clk_dsp),
+      .rst_dsp_n (rst_dsp_n),
+      .in_dec    (dec.dst),
+      .sets      (sets.stage),
+      .cdr_hold  (cdr_hold),
+      .pi_code   (pi_code),
+      .lock      (lock),
+      .freq      (freq),
+      .slip_late (slip_late),
+      .slip_early(slip_early)
+  );
+
+  // ENVIRONMENT
+  string test_name;
+  longint unsigned seed;
+  stg_tx_model tx;
+  stg_channel_model channel;
+  stg_pi_model pi;
+  stg_adc_model #(LANES) adc;
+  stg_taps_file taps;
+
+  stg_pcs_sink #(LANES) sink;
+
+  longint cycle = 0;
+  int code_override = -1;  // phase code given to the PI instead of pi_code
+  int phase_push = 0;  // codes added to the channel phase per cycle
+  int push_cycles = 0;
+  longint slips_late_seen = 0;
+  longint slips_early_seen = 0;
+  longint ramp_cycles = 0;
+  bit trace = 1'b0;
+  bit step_check_on = 1'b0;
+  longint step_checked = 0;
+  logic [PI_W-1:0] code_last;
+  real freq_last;
+  bit source_on = 1'b0;
+  bit channel_off = 1'b0;  // blocks of zero signal
+
+  int failures = 0;
+  string first_failure = "";
+
+  function automatic void fail(string reason);
+    failures++;
+    if (failures == 1) first_failure = reason;
+    if (failures <= 10) $display("[%0d] check failed: %s", cycle, reason);
+  endfunction
+
+  function automatic void expect_that(bit condition, string reason);
+    if (!condition) fail(reason);
+  endfunction
+
+  // Inputs are driven on the falling edge
+  always @(negedge clk_dsp) begin
+    adc_block_t data;
+    logic [4:0] slice;
+    logic valid;
+    if (source_on) begin
+      adc.next_block(code_override >= 0 ? PI_W'(code_override) : pi_code, vga_code, 4'd8, 1'b0,
+                     data, slice, valid);
+      if (channel_off) data = '0;
+      adc_data  = data;
+      adc_slice = slice;
+      adc_valid = valid;
+    end else begin
+      adc_valid = 1'b0;
+    end
+  end
+
+  // Slicer decisions as Gray symbols for the PCS sink
+  always @(negedge clk_dsp) begin
+    logic [2*LANES-1:0] symbols;
+    for (int lane = 0; lane < LANES; lane++) symbols[2*lane+:2] = index_to_gray(int'(dec.sym[lane]));
+    if (sink != null && source_on) sink.put(symbols, dec.valid);
+    if (pi != null && push_cycles > 0) begin
+      pi.phase += longint'(phase_push);
+      push_cycles--;
+    end
+  end
+
+  // Coarse phase-code step check beside the checker's exact one: with pmax <= 16 the code
+  // moves at most one code beyond f, plus one for the floor
+  always @(posedge clk_dsp) begin
+    if (step_check_on) begin
+      logic signed [PI_W-1:0] step = pi_code - code_last;
+      real beyond = real'(step) - freq_last;
+      step_checked++;
+      if (beyond > 2.0 || beyond < -2.0)
+        fail($sformatf("code step %0d with f %0.3f codes per cycle", step, freq_last));
+    end
+    code_last <= pi_code;
+    freq_last <= real'(freq) / 65536.0;
+  end
+
+  always @(posedge clk_dsp) begin
+    if (trace && u_cdr.u_lock.judge)
+      $display("[%0d] window: good %0d bad %0d mean %0d closed %0d drift %0d slips %0d lock %0d eye %0d",
+               cycle, u_cdr.u_lock.good, u_cdr.u_lock.bad, u_cdr.u_lock.mean,
+               u_cdr.u_lock.closed_mean, u_cdr.u_lock.drift, u_cdr.u_lock.total_slips, lock,
+               (pi != null) ? eye_distance() : 0);
+  end
+
+  always @(posedge clk_dsp) begin
+    cycle++;
+    if (rst_dsp_n) begin
+      slips_late_seen += slip_late;
+      slips_early_seen += slip_early;
+      ramp_cycles += u_cdr.u_freq.ramp_on;
+    end
+  end
+
+  task automatic wait_cycles(longint count);
+    repeat (count) @(posedge clk_dsp);
+  endtask
+
+  // CONFIGURATION
+  function automatic string cases_dir();
+    string path;
+    if (!$value$plusargs("cases_dir=%s", path)) path = "dv/tests/cases";
+    return path;
+  endfunction
+
+  function automatic set_t taps_set(bit cursor_only);
+    set_t set = set_default(VARIANT);
+    int override;
+    for (int j = 0; j < NT_MAX; j++) begin
+      set.coef.ffe[j] = (j < taps.coefficients.size()) ? coef_t'(taps.coefficients[j]) : '0;
+      if (cursor_only && j != taps.main) set.coef.ffe[j] = '0;
+    end
+    set.coef.feedback = fb_t'(taps.feedback);
+    for (int i = 0; i < 4; i++) set.coef.level[i] = level_t'(taps.levels[i]);
+    set.shape.ntaps = 5'(taps.taps);
+    set.shape.main = 5'(taps.main);
+    set.mlse.enable = 1'b0;
+    if ($value$plusargs("faid_step=%d", override)) set.gear.faid_step = 8'(override);
+    return set;
+  endfunction
+
+  task automatic start_channel(real ppm, longint unsigned channel_seed);
+    string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
+    tx = new(PATTERN_PRBS31, channel_seed, 1'b0);
+    tx.set_fir(taps.tx_fir, taps.tx_main);
+    channel = new(tx, {cases_dir(), "/pulse_", variant, ".txt"}, channel_seed + 1);
+    channel.ppm = ppm;
+    pi = new(PI_LATENCY);
+    adc = new(channel, pi, channel_seed + 2);
+    sink = new(tx);
+    sink.armed = 1'b0;
+    sink.report_errors = 1'b0;
+    sink.max_search_blocks = 4000;
+  endtask
+
+  task automatic reset_dut();
+    source_on = 1'b0;
+    rst_dsp_n = 1'b0;
+    wait_cycles(4);
+    @(negedge clk_dsp);
+    rst_dsp_n = 1'b1;
+  endtask
+
+  // SWEEP OF THE DETECTOR AND EYE INDICATOR AGAINST PHASE
+  localparam int THRESHOLDS = 6;
+  localparam int THRESHOLD[THRESHOLDS] = '{6, 8, 10, 12, 16, 20};
+
+  task automatic sweep(bit cursor_only, int blocks);
+    string label = cursor_only ? "cursor" : "preset";
+    set0 = taps_set(cursor_only);
+    set0.ctrl.cdr_manual = 1'b1;
+    set1 = set0;
+    reset_dut();
+    start_channel(0.0, seed);
+    code_override = 0;
+    source_on = 1'b1;
+    for (int code = 0; code < 128; code++) begin
+      longint pd_total = 0;
+      longint closed[THRESHOLDS];
+      longint all_closed[THRESHOLDS];
+      int closed_max[THRESHOLDS];
+      foreach (closed[t]) begin
+        closed[t] = 0;
+        all_closed[t] = 0;
+        closed_max[t] = 0;
+      end
+      code_override = code;
+      wait_cycles(40);
+      for (int b = 0; b < blocks; b++) begin
+        @(negedge clk_dsp);
+        pd_total += longint'(u_cdr.pd_sum);
+        for (int t = 0; t < THRESHOLDS; t++) begin
+          int count = 0;
+          int count_all = 0;
+          for (int k = 0; k < LANES; k++) begin
+            int magnitude = int'(dec.err[k]);
+            if (magnitude < 0) magnitude = -magnitude;
+            if (magnitude > THRESHOLD[t]) begin
+              count_all++;
+              if (k < EYE_LANES) count++;
+            end
+          end
+          closed[t] += count;
+          all_closed[t] += count_all;
+          if (count > closed_max[t]) closed_max[t] = count;
+        end
+      end
+      $write("SWEEP %s %s code %3d pd %8.1f", (VARIANT == VARIANT_LR) ? "lr" : "sr", label, code,
+             real'(pd_total) / blocks);
+      for (int t = 0; t < THRESHOLDS; t++)
+        $write(" | T%0d %5.2f %2d %5.2f", THRESHOLD[t], real'(closed[t]) / blocks, closed_max[t],
+               real'(all_closed[t]) * EYE_LANES / blocks / LANES);
+      $write("\n");
+    end
+    source_on = 1'b0;
+    code_override = -1;
+  endtask
+
+
+  // CLOSED LOOP
+  localparam int T_ACQ = 8192;
+  localparam int EYE_TOLERANCE = 8;  // codes from the eye centre of the sweep
+
+  function automatic int eye_centre();
+    return (VARIANT == VARIANT_LR) ? 56 : 62;
+  endfunction
+
+  // Sampling phase against the channel, in codes modulo 128, from the PI and the drift
+  function automatic int channel_phase();
+    real drift = real'(channel.sample_count) * channel.ppm * 1.0e-6 * PI_STEPS;
+    longint whole = longint'($floor(real'(pi.phase) + drift + 0.5));
+    return int'(((whole % PI_STEPS) + PI_STEPS) % PI_STEPS);
+  endfunction
+
+  function automatic int eye_distance();
+    int distance = channel_phase() - eye_centre();
+    distance = ((distance % PI_STEPS) + PI_STEPS) % PI_STEPS;
+    return (distance >= PI_STEPS / 2) ? distance - PI_STEPS : distance;
+  endfunction
+
+  // Loop mode from a start code reached in manual mode; the flip to set 1 starts the clock
+  task automatic start_loop(int start_code, real ppm, set_t loop_set);
+    reset_dut();
+    set0 = loop_set;
+    set0.ctrl.cdr_manual = 1'b1;
+    set0.ctrl.manual_code = PI_W'(start_code);
+    set1 = loop_set;
+    bench_tag = 1'b0;
+    start_channel(ppm, seed);
+    slips_late_seen = 0;
+    slips_early_seen = 0;
+    ramp_cycles = 0;
+    source_on = 1'b1;
+    while (int'(pi_code) != start_code) wait_cycles(1);
+    wait_cycles(PI_LATENCY + 30);
+    @(negedge clk_dsp);
+    bench_tag = 1'b1;
+  endtask
+
+  task automatic wait_lock(int limit, output longint lock_time);
+    longint start = cycle;
+    lock_time = -1;
+    while (cycle - start < limit) begin
+      wait_cycles(1);
+      if (lock) begin
+        lock_time = cycle - start;
+        break;
+      end
+    end
+  endtask
+
+  // Lock in time, at the eye, and error-free symbols afterwards
+  task automatic check_acquire(string label, int start_code, real ppm);
+    longint lock_time;
+    int distance;
+    start_loop(start_code, ppm, taps_set(1'b0));
+    wait_lock(3 * T_ACQ, lock_time);
+    distance = eye_distance();
+    $display("%s: start code %0d, %0.0f ppm: lock after %0d cycles, %0d codes from the eye, f %0.4f codes per cycle (channel %0.4f), %0d ramp cycles, slips %0d late %0d early",
+             label, start_code, ppm, lock_time, distance, real'(freq) / 65536.0,
+             -ppm * 1.0e-6 * LANES * PI_STEPS, ramp_cycles, slips_late_seen, slips_early_seen);
+    expect_that(lock_time >= 0 && lock_time <= T_ACQ, $sformatf(
+                "%s: lock within %0d cycles from code %0d at %0.0f ppm (took %0d)", label, T_ACQ,
+                start_code, ppm, lock_time));
+    if (lock_time < 0) return;
+    wait_cycles(200);
+    distance = eye_distance();
+    expect_that(distance >= -EYE_TOLERANCE && distance <= EYE_TOLERANCE, $sformatf(
+                "%s: sampling %0d codes from the eye centre %0d after lock", label, distance,
+                eye_centre()));
+    sink.armed = 1'b1;
+    wait_cycles(3000);
+    expect_that(sink.aligned && sink.symbol_errors == 0 && sink.slips == 0, $sformatf(
+                "%s: decisions after lock: aligned %0d, %0d errors in %0d symbols, %0d slips",
+                label, sink.aligned, sink.symbol_errors, sink.symbols, sink.slips));
+    expect_that(lock, $sformatf("%s: lock held after 3,000 cycles", label));
+  endtask
+
+  task automatic test_acquire(real ppm);
+    for (int start = 0; start < 8; start++) begin
+      check_acquire("acquire", 16 * start, ppm);
+    end
+  endtask
+
+  // Stable false zeros of the sweep, below and above the eye
+  task automatic test_escape();
+    int zeros[$];
+    if (VARIANT == VARIANT_LR) zeros = '{3, 5};
+    else zeros = '{9, 104};
+    foreach (zeros[i]) begin
+      check_acquire("escape", zeros[i], 0.0);
+      expect_that(ramp_cycles > 0, $sformatf("escape: a ramp ran from code %0d", zeros[i]));
+    end
+  endtask
+
+
+  function automatic set_t tracking_set();
+    set_t set = taps_set(1'b0);
+    set.gear = gear_trk_default();
+    return set;
+  endfunction
+
+  // Rewrites the set that is not in use and flips to it, as a commit would
+  task automatic flip_to(set_t next);
+    wait_cycles(64);
+    @(negedge clk_dsp);
+    if (bench_tag) set0 = next;
+    else set1 = next;
+    bench_tag = !bench_tag;
+  endtask
+
+  // A gear shift to tracking in the middle of an escape ramp (pmax 16 in both gears)
+  task automatic test_gear_ramp();
+    set_t acquisition = taps_set(1'b0);
+    longint waited = 0;
+    int start_code = (VARIANT == VARIANT_LR) ? 3 : 9;
+    acquisition.gear.pmax = 8'd16;
+    start_loop(start_code, 0.0, acquisition);
+    wait_cycles(8);
+    step_check_on = 1'b1;
+    while (!u_cdr.u_freq.ramp_on && waited < 3 * T_ACQ) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_that(u_cdr.u_freq.ramp_on, "gear_ramp: an escape ramp starts at the false zero");
+    wait_cycles(40);
+    @(negedge clk_dsp);
+    set0 = tracking_set();
+    bench_tag = 1'b0;
+    waited = 0;
+    while (u_cdr.u_freq.ramp_on && waited < 40) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("gear_ramp: ramp ran %0d cycles, ended %0d cycles after the flip", ramp_cycles,
+             waited);
+    expect_that(!u_cdr.u_freq.ramp_on, "gear_ramp: the flip to the tracking gear ends the ramp");
+    wait_cycles(2000);
+    expect_that(ramp_cycles > 0 && !u_cdr.u_freq.ramp_on, "gear_ramp: no ramp in the tracking gear");
+    step_check_on = 1'b0;
+    $display("gear_ramp: %0d code steps checked by the bench", step_checked);
+  endtask
+
+  // Lock at the eye, tracking gear, then one UI of channel phase in 64 cycles each way
+  task automatic test_slip();
+    longint lock_time;
+    int pushes[2] = '{2, -2};
+    start_loop(eye_centre(), 0.0, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "slip: lock at the eye");
+    flip_to(tracking_set());
+    wait_cycles(3000);
+    expect_that(lock, "slip: lock held in the tracking gear");
+    sink.armed = 1'b1;
+    wait_cycles(1000);
+    expect_that(sink.aligned, "slip: decisions aligned before the slip");
+    foreach (pushes[i]) begin
+      longint late_before = slips_late_seen;
+      longint early_before = slips_early_seen;
+      longint sink_before = sink.slips;
+      longint waited = 0;
+      bit lock_fell = 1'b0;
+      phase_push = pushes[i];
+      push_cycles = 64;
+      while (waited < 3000) begin
+        wait_cycles(1);
+        waited++;
+        if (!lock) lock_fell = 1'b1;
+      end
+      $display("slip: push %0d codes per cycle: %0d late and %0d early slips counted, lock fell %0d, sink slips %0d, lock now %0d",
+               pushes[i], slips_late_seen - late_before, slips_early_seen - early_before,
+               lock_fell, sink.slips - sink_before, lock);
+      expect_that(sink.slips - sink_before == 1, $sformatf(
+                  "slip: the channel slipped one symbol (sink saw %0d)", sink.slips - sink_before));
+      if (pushes[i] > 0) begin
+        expect_that(slips_late_seen - late_before == 1 && slips_early_seen == early_before,
+                    "slip: one late slip counted for a later sampling phase");
+      end else begin
+        expect_that(slips_early_seen - early_before == 1 && slips_late_seen == late_before,
+                    "slip: one early slip counted for an earlier sampling phase");
+      end
+      expect_that(lock_fell, "slip: loss of lock follows the slip");
+
+      // Re-acquisition as the sequencer does it, then back to tracking
+      flip_to(taps_set(1'b0));
+      wait_lock(T_ACQ, lock_time);
+      $display("slip: relock in the acquisition gear after %0d cycles", lock_time);
+      expect_that(lock_time >= 0, "slip: lock regained on the next eye");
+      flip_to(tracking_set());
+      wait_cycles(2000);
+      expect_that(lock, "slip: lock held in the tracking gear again");
+    end
+  endtask
+
+  // Hold the loop while locked at 200 ppm: f holds and theta keeps moving by f
+  task automatic test_hold();
+    longint lock_time;
+    logic signed [FREQ_W-1:0] held;
+    logic [PI_W-1:0] code_start;
+    longint moved = 0;
+    real expected;
+    start_loop(eye_centre(), 200.0, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "hold: lock at 200 ppm");
+    wait_cycles(500);
+    @(negedge clk_dsp);
+    cdr_hold = 1'b1;
+    wait_cycles(3);
+    held = freq;
+    code_start = pi_code;
+    for (int i = 0; i < 2000; i++) begin
+      logic [PI_W-1:0] code_before = pi_code;
+      wait_cycles(1);
+      moved += longint'(signed'(PI_W'(pi_code - code_before)));
+      if (freq != held) begin
+        fail($sformatf("hold: f moved from %0d to %0d", held, freq));
+        break;
+      end
+    end
+    expected = real'(held) / 65536.0 * 2000.0;
+    $display("hold: f %0.4f codes per cycle held, code moved %0d over 2,000 cycles (f gives %0.1f)",
+             real'(held) / 65536.0, moved, expected);
+    expect_that(real'(moved) > expected - 2.0 && real'(moved) < expected + 2.0,
+                "hold: theta kept moving by f alone");
+    @(negedge clk_dsp);
+    cdr_hold = 1'b0;
+    wait_cycles(3000);
+    expect_that(lock, "hold: lock after the hold");
+  endtask
+
+  // AGC AND SIGNAL DETECT
+  localparam real VGA_STEP_DB = 0.25;
+
+  // Mean of |trimmed sample| over lanes 0 to 15, from the bench's own ADC blocks
+  task automatic measure_magnitude(int blocks, int gain, output real mean);
+    longint total = 0;
+    for (int b = 0; b < blocks; b++) begin
+      @(posedge clk_dsp);
+      for (int lane = 0; lane < EYE_LANES; lane++) begin
+        int x = int'(signed'(adc_data[lane*ADC_W+:ADC_W]));
+        int trimmed = ((x * 16) * gain + 1024) >>> 11;
+        if (trimmed > 127) trimmed = 127;
+        if (trimmed < -128) trimmed = -128;
+        total += (trimmed < 0) ? -trimmed : trimmed;
+      end
+    end
+    mean = real'(total) / real'(blocks * EYE_LANES);
+  endtask
+
+  task automatic check_agc(int offset_codes);
+    set_t set = taps_set(1'b0);
+    real m32;
+    real mean;
+    int target;
+    int low_code = 64;
+    int high_code = -1;
+    set.ctrl.cdr_manual = 1'b1;
+    set.ctrl.manual_code = PI_W'(eye_centre());
+    set0 = set;
+    set1 = set;
+    bench_tag = 1'b0;
+    reset_dut();
+    start_channel(0.0, seed);
+    source_on = 1'b1;
+    wait_cycles(100);
+    measure_magnitude(1024, 128, m32);
+
+    // The target of a gain offset_codes steps above the reset code 32
+    target = int'(m32 * (10.0 ** (real'(offset_codes) * VGA_STEP_DB / 20.0)) + 0.5);
+    for (int code = 0; code < 64; code++) begin
+      real expected = m32 * (10.0 ** (real'(code - 32) * VGA_STEP_DB / 20.0));
+      if (expected >= real'(target - int'(set.ctrl.agc_deadband)) - 0.5 &&
+          expected < real'(target + int'(set.ctrl.agc_deadband)) + 1.0) begin
+        if (code < low_code) low_code = code;
+        if (code > high_code) high_code = code;
+      end
+    end
+
+    // No step while agc_run is low
+    set.ctrl.agc_target = 8'(target);
+    set.ctrl.agc_en = 1'b1;
+    set0 = set;
+    agc_run = 1'b0;
+    wait_cycles(1024);
+    expect_that(vga_code == 6'd32, $sformatf("agc: vga_code %0d moved while agc_run is low",
+                                             vga_code));
+    agc_run = 1'b1;
+    wait_cycles(2048);
+    measure_magnitude(256, 128, mean);
+    $display("agc: mean %0.2f at code 32, target %0d, expected codes %0d to %0d, vga_code %0d after 2,048 cycles, mean %0.2f",
+             m32, target, low_code, high_code, vga_code, mean);
+    expect_that(int'(vga_code) >= low_code && int'(vga_code) <= high_code, $sformatf(
+                "agc: vga_code %0d within the dead band's codes %0d to %0d", vga_code,
+                low_code, high_code));
+    expect_that(mean >= real'(target - int'(set.ctrl.agc_deadband)) - 1.0 &&
+                mean <= real'(target + int'(set.ctrl.agc_deadband)) + 1.0, $sformatf(
+                "agc: measured mean %0.2f near target %0d", mean, target));
+  endtask
+
+  task automatic test_sigdet();
+    set_t set = taps_set(1'b0);
+    real full;
+    real reduced;
+    int gain;
+    int window = 1 << set.ctrl.agc_window;
+    set.ctrl.cdr_manual = 1'b1;
+    set.ctrl.manual_code = PI_W'(eye_centre());
+    set0 = set;
+    set1 = set;
+    bench_tag = 1'b0;
+    reset_dut();
+    start_channel(0.0, seed);
+    channel_off = 1'b1;
+    source_on = 1'b1;
+    wait_cycles(4 * window);
+    expect_that(!signal_detect, "sigdet: low without signal");
+
+    channel_off = 1'b0;
+    measure_magnitude(3 * window, 128, full);
+    expect_that(signal_detect, $sformatf("sigdet: rises within 3 windows (mean %0.2f)", full));
+
+    // A trim gain that puts the mean between sd_deassert and sd_assert
+    gain = int'(128.0 * 0.5 * real'(int'(set.ctrl.sd_assert) + int'(set.ctrl.sd_deassert)) / full);
+    set.ctrl.trim_gain = {SLICES{8'(gain)}};
+    set0 = set;
+    measure_magnitude(4 * window, gain, reduced);
+    $display("sigdet: mean %0.2f at gain 128, %0.2f at gain %0d", full, reduced, gain);
+    expect_that(reduced > real'(set.ctrl.sd_deassert) + 0.5 &&
+                reduced < real'(set.ctrl.sd_assert) - 0.5, "sigdet: reduced mean between thresholds");
+    expect_that(signal_detect, "sigdet: held high between the thresholds");
+
+    channel_off = 1'b1;
+    wait_cycles(3 * window);
+    expect_that(!signal_detect, "sigdet: falls within 3 windows of the signal going away");
+
+    channel_off = 1'b0;
+    wait_cycles(4 * window);
+    expect_that(!signal_detect, "sigdet: held low between the thresholds");
+
+    set.ctrl.trim_gain = {SLICES{8'd128}};
+    set0 = set;
+    wait_cycles(3 * window);
+    expect_that(signal_detect, "sigdet: rises again at full gain");
+  endtask
+
+  task automatic run_test(string name);
+    case (name)
+      "sweep": begin
+        sweep(1'b0, 200);
+        sweep(1'b1, 200);
+      end
+      "acquire_0ppm": test_acquire(0.0);
+      "acquire_p200ppm": test_acquire(200.0);
+      "acquire_m200ppm": test_acquire(-200.0);
+      "acquire_p300ppm": test_acquire(300.0);
+      "acquire_m300ppm": test_acquire(-300.0);
+      "escape": test_escape();
+      "gear_ramp": test_gear_ramp();
+      "slip": test_slip();
+      "hold": test_hold();
+      "agc_up": check_agc(16);
+      "agc_down": check_agc(-16);
+      "sigdet": test_sigdet();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "sweep";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    taps = new({cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"});
+    set0 = set_default(VARIANT);
+    set1 = set0;
+    $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
+             (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
+    run_test(test_name);
+    if (failures == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED: %s (%0d failed checks)", test_name, first_failure, failures);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule
