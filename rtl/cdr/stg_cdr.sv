@@ -53,10 +53,10 @@ module stg_cdr
   );
 
   // LOOP INPUT
-  assign take = sum_valid && !cdr_hold;
+  assign take  = sum_valid && !cdr_hold;
   assign pd_in = take ? pd_sum : '0;
-  assign ctrl = sum_tag ? sets.set1.ctrl : sets.set0.ctrl;
-  assign gear = sum_tag ? sets.set1.gear : sets.set0.gear;
+  assign ctrl  = sum_tag ? sets.set1.ctrl : sets.set0.ctrl;
+  assign gear  = sum_tag ? sets.set1.gear : sets.set0.gear;
 
   // SLIPS AND ESCAPE
   stg_cdr_freq u_freq (

@@ -156,10 +156,10 @@ module stg_cdr_freq
         pending <= pending && !judge;
         tail <= {tail[CDR_SIDE_BLOCKS-2:0], pd_in};
       end else if (run_ends) begin
-        pending <= 1'b0;
+        pending   <= 1'b0;
         exit_side <= side_of(tail_sum);
       end
-      slip_late <= late;
+      slip_late  <= late;
       slip_early <= early;
     end
   end
@@ -181,7 +181,7 @@ module stg_cdr_freq
       if (ramp_end) begin
         ramp_on <= 1'b0;
       end else if (!ramp_on && escape) begin
-        ramp_on <= 1'b1;
+        ramp_on  <= 1'b1;
         ramp_tag <= escape_tag;
         ramp_age <= '0;
       end else if (ramp_apply && (ramp_age != ESCAPE_DELAY)) begin

@@ -92,7 +92,7 @@ module stg_cdr_chk
 
   always_ff @(posedge clk_dsp) begin
     valid_history <= {valid_history[SUM_DELAY-1:1], in_valid};
-    tag_history   <= {tag_history[SUM_DELAY-1:1], in_tag};
+    tag_history <= {tag_history[SUM_DELAY-1:1], in_tag};
     pd_history[0] <= in_valid ? detector(in_sym, in_err) : 0;
     closed_history[0] <= closed_count(in_err, in_tag ? set1 : set0);
     for (int i = 1; i < SUM_DELAY; i++) begin
@@ -160,7 +160,9 @@ module stg_cdr_chk
 
   a_hold_freq :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    (settled > LAT_PD) && !take |-> ##2 freq == $past(freq));
+    (settled > LAT_PD) && !take |-> ##2 freq == $past(
+      freq
+  ));
 
   // EYE AND SLIPS
   a_eye_hold :
@@ -178,8 +180,11 @@ module stg_cdr_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !(slip_late && slip_early));
 
   a_slip_taken :
-  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    (slip_late || slip_early) |-> $past(take) && !$past(masked));
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) (slip_late || slip_early) |-> $past(
+      take
+  ) && !$past(
+      masked
+  ));
 
   // ESCAPE RAMP
   a_ramp_on :

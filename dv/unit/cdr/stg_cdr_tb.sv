@@ -30,9 +30,18 @@ module stg_cdr_tb;
   assign sets.set1 = set1;
   assign sets.work_tag = bench_tag;
 
-  stg_blk_if #(.LANES(LANES), .WIDTH(ADC_W)) in_blk ();
-  stg_blk_if #(.LANES(LANES), .WIDTH(SAMPLE_W)) trim_blk ();
-  stg_blk_if #(.LANES(LANES), .WIDTH(Y_W)) ffe_blk ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(ADC_W)
+  ) in_blk ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(SAMPLE_W)
+  ) trim_blk ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(Y_W)
+  ) ffe_blk ();
   stg_dec_if #(.LANES(LANES)) dec ();
 
   adc_block_t adc_data = '0;
@@ -172,7 +181,8 @@ module stg_cdr_tb;
   // Slicer decisions as Gray symbols for the PCS sink
   always @(negedge clk_dsp) begin
     logic [2*LANES-1:0] symbols;
-    for (int lane = 0; lane < LANES; lane++) symbols[2*lane+:2] = index_to_gray(int'(dec.sym[lane]));
+    for (int lane = 0; lane < LANES; lane++)
+    symbols[2*lane+:2] = index_to_gray(int'(dec.sym[lane]));
     if (sink != null && source_on) sink.put(symbols, dec.valid);
     if (pi != null && push_cycles > 0) begin
       pi.phase += longint'(phase_push);
@@ -196,10 +206,18 @@ module stg_cdr_tb;
 
   always @(posedge clk_dsp) begin
     if (trace && u_cdr.u_lock.judge)
-      $display("[%0d] window: good %0d bad %0d mean %0d closed %0d drift %0d slips %0d lock %0d eye %0d",
-               cycle, u_cdr.u_lock.good, u_cdr.u_lock.bad, u_cdr.u_lock.mean,
-               u_cdr.u_lock.closed_mean, u_cdr.u_lock.drift, u_cdr.u_lock.total_slips, lock,
-               (pi != null) ? eye_distance() : 0);
+      $display(
+          "[%0d] window: good %0d bad %0d mean %0d closed %0d drift %0d slips %0d lock %0d eye %0d",
+          cycle,
+          u_cdr.u_lock.good,
+          u_cdr.u_lock.bad,
+          u_cdr.u_lock.mean,
+          u_cdr.u_lock.closed_mean,
+          u_cdr.u_lock.drift,
+          u_cdr.u_lock.total_slips,
+          lock,
+          (pi != null) ? eye_distance() : 0
+      );
   end
 
   always @(posedge clk_dsp) begin
@@ -224,7 +242,7 @@ module stg_cdr_tb;
 
   function automatic set_t taps_set(bit cursor_only);
     set_t set = set_default(VARIANT);
-    int override;
+    int   override;
     for (int j = 0; j < NT_MAX; j++) begin
       set.coef.ffe[j] = (j < taps.coefficients.size()) ? coef_t'(taps.coefficients[j]) : '0;
       if (cursor_only && j != taps.main) set.coef.ffe[j] = '0;
@@ -232,7 +250,7 @@ module stg_cdr_tb;
     set.coef.feedback = fb_t'(taps.feedback);
     for (int i = 0; i < 4; i++) set.coef.level[i] = level_t'(taps.levels[i]);
     set.shape.ntaps = 5'(taps.taps);
-    set.shape.main = 5'(taps.main);
+    set.shape.main  = 5'(taps.main);
     set.mlse.enable = 1'b0;
     if ($value$plusargs("faid_step=%d", override)) set.gear.faid_step = 8'(override);
     return set;
@@ -307,8 +325,13 @@ module stg_cdr_tb;
       $write("SWEEP %s %s code %3d pd %8.1f", (VARIANT == VARIANT_LR) ? "lr" : "sr", label, code,
              real'(pd_total) / blocks);
       for (int t = 0; t < THRESHOLDS; t++)
-        $write(" | T%0d %5.2f %2d %5.2f", THRESHOLD[t], real'(closed[t]) / blocks, closed_max[t],
-               real'(all_closed[t]) * EYE_LANES / blocks / LANES);
+      $write(
+          " | T%0d %5.2f %2d %5.2f",
+          THRESHOLD[t],
+          real'(closed[t]) / blocks,
+          closed_max[t],
+          real'(all_closed[t]) * EYE_LANES / blocks / LANES
+      );
       $write("\n");
     end
     source_on = 1'b0;
@@ -375,23 +398,35 @@ module stg_cdr_tb;
     start_loop(start_code, ppm, taps_set(1'b0));
     wait_lock(3 * T_ACQ, lock_time);
     distance = eye_distance();
-    $display("%s: start code %0d, %0.0f ppm: lock after %0d cycles, %0d codes from the eye, f %0.4f codes per cycle (channel %0.4f), %0d ramp cycles, slips %0d late %0d early",
-             label, start_code, ppm, lock_time, distance, real'(freq) / 65536.0,
-             -ppm * 1.0e-6 * LANES * PI_STEPS, ramp_cycles, slips_late_seen, slips_early_seen);
+    $display(
+        "%s: start code %0d, %0.0f ppm: lock after %0d cycles, %0d codes from the eye, f %0.4f codes per cycle (channel %0.4f), %0d ramp cycles, slips %0d late %0d early",
+        label, start_code, ppm, lock_time, distance, real'(freq) / 65536.0,
+        -ppm * 1.0e-6 * LANES * PI_STEPS, ramp_cycles, slips_late_seen, slips_early_seen);
     expect_that(lock_time >= 0 && lock_time <= T_ACQ, $sformatf(
-                "%s: lock within %0d cycles from code %0d at %0.0f ppm (took %0d)", label, T_ACQ,
-                start_code, ppm, lock_time));
+                "%s: lock within %0d cycles from code %0d at %0.0f ppm (took %0d)",
+                label,
+                T_ACQ,
+                start_code,
+                ppm,
+                lock_time
+                ));
     if (lock_time < 0) return;
     wait_cycles(200);
     distance = eye_distance();
-    expect_that(distance >= -EYE_TOLERANCE && distance <= EYE_TOLERANCE, $sformatf(
-                "%s: sampling %0d codes from the eye centre %0d after lock", label, distance,
-                eye_centre()));
+    expect_that(
+        distance >= -EYE_TOLERANCE && distance <= EYE_TOLERANCE, $sformatf(
+        "%s: sampling %0d codes from the eye centre %0d after lock", label, distance, eye_centre()
+        ));
     sink.armed = 1'b1;
     wait_cycles(3000);
     expect_that(sink.aligned && sink.symbol_errors == 0 && sink.slips == 0, $sformatf(
                 "%s: decisions after lock: aligned %0d, %0d errors in %0d symbols, %0d slips",
-                label, sink.aligned, sink.symbol_errors, sink.symbols, sink.slips));
+                label,
+                sink.aligned,
+                sink.symbol_errors,
+                sink.symbols,
+                sink.slips
+                ));
     expect_that(lock, $sformatf("%s: lock held after 3,000 cycles", label));
   endtask
 
@@ -455,7 +490,8 @@ module stg_cdr_tb;
              waited);
     expect_that(!u_cdr.u_freq.ramp_on, "gear_ramp: the flip to the tracking gear ends the ramp");
     wait_cycles(2000);
-    expect_that(ramp_cycles > 0 && !u_cdr.u_freq.ramp_on, "gear_ramp: no ramp in the tracking gear");
+    expect_that(ramp_cycles > 0 && !u_cdr.u_freq.ramp_on,
+                "gear_ramp: no ramp in the tracking gear");
     step_check_on = 1'b0;
     $display("gear_ramp: %0d code steps checked by the bench", step_checked);
   endtask
@@ -479,16 +515,17 @@ module stg_cdr_tb;
       longint sink_before = sink.slips;
       longint waited = 0;
       bit lock_fell = 1'b0;
-      phase_push = pushes[i];
+      phase_push  = pushes[i];
       push_cycles = 64;
       while (waited < 3000) begin
         wait_cycles(1);
         waited++;
         if (!lock) lock_fell = 1'b1;
       end
-      $display("slip: push %0d codes per cycle: %0d late and %0d early slips counted, lock fell %0d, sink slips %0d, lock now %0d",
-               pushes[i], slips_late_seen - late_before, slips_early_seen - early_before,
-               lock_fell, sink.slips - sink_before, lock);
+      $display(
+          "slip: push %0d codes per cycle: %0d late and %0d early slips counted, lock fell %0d, sink slips %0d, lock now %0d",
+          pushes[i], slips_late_seen - late_before, slips_early_seen - early_before, lock_fell,
+          sink.slips - sink_before, lock);
       expect_that(sink.slips - sink_before == 1, $sformatf(
                   "slip: the channel slipped one symbol (sink saw %0d)", sink.slips - sink_before));
       if (pushes[i] > 0) begin
@@ -515,7 +552,6 @@ module stg_cdr_tb;
   task automatic test_hold();
     longint lock_time;
     logic signed [FREQ_W-1:0] held;
-    logic [PI_W-1:0] code_start;
     longint moved = 0;
     real expected;
     start_loop(eye_centre(), 200.0, taps_set(1'b0));
@@ -526,7 +562,6 @@ module stg_cdr_tb;
     cdr_hold = 1'b1;
     wait_cycles(3);
     held = freq;
-    code_start = pi_code;
     for (int i = 0; i < 2000; i++) begin
       logic [PI_W-1:0] code_before = pi_code;
       wait_cycles(1);
@@ -568,11 +603,11 @@ module stg_cdr_tb;
 
   task automatic check_agc(int offset_codes);
     set_t set = taps_set(1'b0);
-    real m32;
-    real mean;
-    int target;
-    int low_code = 64;
-    int high_code = -1;
+    real  m32;
+    real  mean;
+    int   target;
+    int   low_code = 64;
+    int   high_code = -1;
     set.ctrl.cdr_manual = 1'b1;
     set.ctrl.manual_code = PI_W'(eye_centre());
     set0 = set;
@@ -601,27 +636,30 @@ module stg_cdr_tb;
     set0 = set;
     agc_run = 1'b0;
     wait_cycles(1024);
-    expect_that(vga_code == 6'd32, $sformatf("agc: vga_code %0d moved while agc_run is low",
-                                             vga_code));
+    expect_that(vga_code == 6'd32, $sformatf(
+                "agc: vga_code %0d moved while agc_run is low", vga_code));
     agc_run = 1'b1;
     wait_cycles(2048);
     measure_magnitude(256, 128, mean);
-    $display("agc: mean %0.2f at code 32, target %0d, expected codes %0d to %0d, vga_code %0d after 2,048 cycles, mean %0.2f",
-             m32, target, low_code, high_code, vga_code, mean);
-    expect_that(int'(vga_code) >= low_code && int'(vga_code) <= high_code, $sformatf(
-                "agc: vga_code %0d within the dead band's codes %0d to %0d", vga_code,
-                low_code, high_code));
-    expect_that(mean >= real'(target - int'(set.ctrl.agc_deadband)) - 1.0 &&
-                mean <= real'(target + int'(set.ctrl.agc_deadband)) + 1.0, $sformatf(
-                "agc: measured mean %0.2f near target %0d", mean, target));
+    $display(
+        "agc: mean %0.2f at code 32, target %0d, expected codes %0d to %0d, vga_code %0d after 2,048 cycles, mean %0.2f",
+        m32, target, low_code, high_code, vga_code, mean);
+    expect_that(
+        int'(vga_code) >= low_code && int'(vga_code) <= high_code, $sformatf(
+        "agc: vga_code %0d within the dead band's codes %0d to %0d", vga_code, low_code, high_code
+        ));
+    expect_that(
+        mean >= real'(target - int'(set.ctrl.agc_deadband)) - 1.0 &&
+                mean <= real'(target + int'(set.ctrl.agc_deadband)) + 1.0,
+        $sformatf("agc: measured mean %0.2f near target %0d", mean, target));
   endtask
 
   task automatic test_sigdet();
     set_t set = taps_set(1'b0);
-    real full;
-    real reduced;
-    int gain;
-    int window = 1 << set.ctrl.agc_window;
+    real  full;
+    real  reduced;
+    int   gain;
+    int   window = 1 << set.ctrl.agc_window;
     set.ctrl.cdr_manual = 1'b1;
     set.ctrl.manual_code = PI_W'(eye_centre());
     set0 = set;
@@ -630,7 +668,7 @@ module stg_cdr_tb;
     reset_dut();
     start_channel(0.0, seed);
     channel_off = 1'b1;
-    source_on = 1'b1;
+    source_on   = 1'b1;
     wait_cycles(4 * window);
     expect_that(!signal_detect, "sigdet: low without signal");
 
@@ -644,8 +682,9 @@ module stg_cdr_tb;
     set0 = set;
     measure_magnitude(4 * window, gain, reduced);
     $display("sigdet: mean %0.2f at gain 128, %0.2f at gain %0d", full, reduced, gain);
-    expect_that(reduced > real'(set.ctrl.sd_deassert) + 0.5 &&
-                reduced < real'(set.ctrl.sd_assert) - 0.5, "sigdet: reduced mean between thresholds");
+    expect_that(
+        reduced > real'(set.ctrl.sd_deassert) + 0.5 && reduced < real'(set.ctrl.sd_assert) - 0.5,
+        "sigdet: reduced mean between thresholds");
     expect_that(signal_detect, "sigdet: held high between the thresholds");
 
     channel_off = 1'b1;
@@ -688,9 +727,9 @@ module stg_cdr_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sweep";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
-    taps = new({cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"});
-    set0 = set_default(VARIANT);
-    set1 = set0;
+    taps  = new({cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"});
+    set0  = set_default(VARIANT);
+    set1  = set0;
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_test(test_name);
