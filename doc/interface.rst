@@ -662,7 +662,8 @@ The defaults of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` c
 sweep of the phase code over all 128 codes in the clock-recovery unit testbench, with the
 channel of the pulse tables, at 32 lanes, zero ppm and no noise, 200 blocks per code. The
 slicer had the preset taps of the test cases (LR with the MLSE off). ``c`` is the mean over
-the blocks at ``eye_thr`` = 12.
+the blocks at ``eye_thr`` = 12. The sweep is the testbench's ``sweep`` mode; it only prints
+the table and checks nothing, so it is not in the test list.
 
 .. list-table:: Zeros of the mean ``pd_sum`` and the eye against the phase code
    :header-rows: 1
