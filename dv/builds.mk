@@ -54,6 +54,14 @@ MLSE_SOURCES := $(IF_BLK) $(wildcard rtl/mlse/*.sv) rtl/sva/stg_mlse_chk.sv $(RE
 $(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES)))
 $(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES)))
 
+# CLOCK RECOVERY AND AGC
+CDR_SOURCES := rtl/pkg/stg_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/trim/*.sv) rtl/ffe/stg_ffe.sv \
+	rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv $(wildcard rtl/slicer/*.sv) $(wildcard rtl/cdr/*.sv) \
+	rtl/sva/stg_trim_chk.sv rtl/sva/stg_ffe_chk.sv rtl/sva/stg_slicer_chk.sv rtl/sva/stg_cdr_chk.sv \
+	$(TB_PKG) dv/unit/cdr/stg_cdr_tb.sv
+$(eval $(call vbuild,cdr_lr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b0,$(CDR_SOURCES)))
+$(eval $(call vbuild,cdr_sr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b1,$(CDR_SOURCES)))
+
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
 TOP_LR := -f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f
