@@ -558,22 +558,146 @@ near-zero mean.
 Adaptation
 ----------
 
-The adaptation engine is not built yet. It will visit the coefficients in round-robin
-order, one per valid block: FFE taps 0 to NT - 1, the feedback tap, levels 0 to 3. For a
-tap j the update is the sign-sign correlation over lanes 0 to 15 of the block, ``sum of
-sign(e_k) * sign(x_t[k + M - j])``, shifted by ``mu_ffe``; levels and the feedback tap use
-the decision class and the previous decision. Leakage moves every accumulator towards zero
-by ``leak``. Each update is clamped to the bounds in CTRL (``bound_tap``, ``bound_fb``,
-``level_min``, ``level_max``), ``adapt_freeze`` stops all updates, ``hold_tap``,
-``hold_fb`` and ``hold_level`` stop single ones, and the main and first precursor taps are
-held by default. A tap with index ``j >= ntaps`` is held, and its coefficient and
-accumulator are kept at zero in the working set, so a tap enabled later by a SHAPE commit
-starts from zero.
+The adaptation engine adapts the FFE taps, the feedback tap and the four levels of the
+working set by sign-sign LMS. It visits one coefficient per valid slicer block and
+correlates over lanes 0 to 15 of that block only, so one correlator serves every
+coefficient at any ``LANES``.
 
-An update carries the tag of the blocks it was computed from. The commit controller writes
-it into the working set when the tag equals the working tag; otherwise it is dropped. An
-update on the cycle of a flip is dropped. Feedback and level updates are saturated to 8
-bits when they are written.
+Visiting order
+~~~~~~~~~~~~~~
+
+The ``NC = NT + 5`` coefficients are visited in a fixed round-robin order, each named by
+its update select:
+
+.. list-table:: Coefficients in visiting order
+   :header-rows: 1
+
+   * - position
+     - coefficient
+     - select
+     - held by
+     - bounds
+   * - 0 .. NT - 1
+     - FFE tap j = position
+     - j
+     - ``hold_tap[j]``
+     - ``[-bound_tap, +bound_tap]``
+   * - NT
+     - feedback tap ``h``
+     - 24
+     - ``hold_fb``
+     - ``[-bound_fb, +bound_fb]``
+   * - NT + 1, NT + 2
+     - levels ``L[0]``, ``L[1]``
+     - 25, 26
+     - ``hold_level``
+     - ``[-level_max, -level_min]``
+   * - NT + 3, NT + 4
+     - levels ``L[2]``, ``L[3]``
+     - 27, 28
+     - ``hold_level``
+     - ``[+level_min, +level_max]``
+
+The visit pointer is 0 after the DSP reset and advances by one position, modulo NC, with
+every valid slicer block, whatever the tag, ``adapt_run``, ``adapt_freeze`` and the holds.
+A valid slicer block b visits the coefficient at the pointer. The visit writes an update
+when all of the following hold, and is otherwise spent without a write:
+
+* ``adapt_run`` is 1 in the cycle block b is at the slicer output;
+* ``adapt_freeze`` of block b's set is 0;
+* the coefficient is not held. A tap with ``j >= N`` is never held: its visit writes the
+  value 0, whatever ``hold_tap[j]``.
+
+``adapt_run`` is an input of the engine from the bring-up sequencer; until the sequencer
+is built it is tied to 1. Every coefficient is therefore visited once every NC valid
+blocks (29 in LR, 13 in SR), and a held coefficient keeps its slot.
+
+Correlation
+~~~~~~~~~~~
+
+The update from block b uses the slicer decisions ``d_k`` and errors ``e_k`` of lanes
+``k = 0 .. 15`` of block b, and ``M = main`` and ``N = ntaps`` of block b's set. ``d_{-1}``
+is the last decision of slicer block b - 1, which is the one the slicer used for lane 0.
+With ``sgn(v)`` = -1 for ``v < 0`` and +1 otherwise (so ``sgn(0)`` = +1), the correlation
+``g`` of the visited coefficient is:
+
+.. code-block:: text
+
+   FFE tap j:   g = sum over k of sgn(e_k) * sgn(x_t[k + M - j])        -16 .. 16
+   feedback:    g = sum over k of sgn(e_k) * a(d_{k-1})                 -48 .. 48
+   level i:     g = sum over k with d_k = i of sgn(e_k)                 -16 .. 16
+
+``x_t`` are the trimmed samples indexed relative to lane 0 of block b, as for the FFE, so
+the tap regressor spans ``x_t[M - NT + 1]`` to ``x_t[15 + M]``. Every sample it reads
+belongs to a trimmed block that FFE block b drew on, so a valid slicer block never
+correlates over an invalid sample. The feedback regressor is the nominal symbol value
+of the previous decision, not its sign.
+
+Accumulator and update
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each coefficient has an accumulator ``A = c * 2^15 + f`` of ``ADAPT_ACC_W`` = 24 bits
+signed with ``ADAPT_FRAC`` = 15 fraction bits below the coefficient's LSB. ``c`` is the
+coefficient in the working set, which includes every earlier update and flip, and ``f``
+(15 bits unsigned) is kept in the engine. Every ``f`` is 0 after the DSP reset. A write
+computes, exactly and without overflow:
+
+.. code-block:: text
+
+   A     = c * 2^15 + f
+   A_l   = leak == 0 ? A : A - (A >>> (16 - leak))
+   A_s   = A_l - g * 2^(15 - mu_ffe)          FFE tap
+           A_l + g * 2^(15 - mu_fb)           feedback
+           A_l + g * 2^(15 - mu_level)        level
+   A_c   = min(max(A_s, lo * 2^15), hi * 2^15)
+   c'    = A_c >>> 15                          written to the working set
+   f'    = A_c - c' * 2^15                     kept in the engine
+
+``lo`` and ``hi`` are the bounds of the table above (when ``lo > hi`` the result is
+``hi``). A tap with ``j >= N`` writes ``c'`` = 0 and ``f'`` = 0 instead. Leakage is
+therefore applied once per write, before the step, and moves ``A`` towards zero by
+``A >>> (16 - leak)``: ``leak`` = 1 is the weakest and 15 halves the accumulator.
+The step shifts ``mu_ffe``, ``mu_fb`` and ``mu_level`` run from 0 (16 LSB per
+unit of ``g``) to 15 (2^-15 LSB). The FFE tap moves against the correlation because the
+regressor enters the error with a positive sign; the levels and the feedback tap move
+with it. Written feedback and level values lie in -127 .. 127, so the 8-bit saturation of
+the commit controller never acts on them.
+
+With ``M`` or ``N`` outside the ranges of `FFE`_ the written values are unspecified but
+stay within their bounds and the holds are kept.
+
+Timing, tags and flips
+~~~~~~~~~~~~~~~~~~~~~~
+
+The update from block b carries block b's tag. For a block captured on input edge n it is
+on the update port in the cycle that ends with edge ``n + LAT_IN + LAT_TRIM + FFE latency
++ LAT_SLICER + LAT_ADAPT`` (``LAT_ADAPT`` = 2), which is edge n + 12 in SR and n + 13 in
+LR (n + 14 in LR at 16 lanes). The commit controller writes it into the working set on
+that edge when its tag equals the working tag and the cycle is not a flip cycle, and
+drops it otherwise. The engine keeps ``f'`` exactly when the write is made.
+
+At every flip each ``f`` is cleared, so every accumulator equals the coefficient of the
+new working set: a commit that loads COEF restarts adaptation from the committed values,
+and a commit without COEF carries the adapted values over and loses only fractions. The
+blocks in the pipeline at the flip carry the old tag, so their updates are dropped, and
+the first update written after a flip comes from the first block with the new tag. The
+visit pointer runs on across the flip.
+
+.. list-table:: An update that meets a flip (flip edge F, update on the port in the cycle
+   ending with edge U)
+   :header-rows: 1
+
+   * - edge of the update
+     - outcome
+   * - U = F - 1 or earlier
+     - written into the working set; at the flip it is carried into the new set if COEF
+       is not in the commit mask, and replaced by the bank's value if it is
+   * - U = F
+     - dropped (the flip cycle), and ``f`` is cleared by the flip
+   * - U > F with the old tag
+     - dropped; the draining set never changes
+   * - U > F with the new tag
+     - written into the new working set, starting from ``f`` = 0
 
 Commits
 -------
@@ -667,8 +791,10 @@ Where requests meet
        software commit is outstanding. When both ask on the same cycle, the software commit
        waits.
    * - adaptation update and flip
-     - an update on the flip cycle is dropped; after the flip, updates with the old tag are
-       dropped, so the draining set never changes
+     - an update on the cycle before the flip is written and carried over for the unmasked
+       groups; an update on the flip cycle is dropped; after the flip, updates with the old
+       tag are dropped, so the draining set never changes, and the engine's accumulator
+       fractions are cleared so that adaptation restarts from the new set's coefficients
    * - adaptation update and the copy of a commit
      - the copy writes the free set and updates write the working set; updates up to the
        cycle before the flip are carried into the new set for the unmasked groups
