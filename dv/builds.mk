@@ -34,6 +34,14 @@ $(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES)))
 $(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES)))
 MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb $(BUILD)/mlse32/Vstg_mlse_tb
 
+# ADAPTATION
+ADAPT_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/if/stg_upd_if.sv $(wildcard rtl/adapt/*.sv) rtl/sva/stg_adapt_chk.sv dv/unit/adapt/stg_adapt_tb.sv
+$(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES)))
+ADAPT_BINARIES := $(foreach b,adapt_lr16 adapt_sr16 adapt_lr32 adapt_sr32,$(BUILD)/$(b)/Vstg_adapt_tb)
+
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
 TOP_LR := -f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f
@@ -55,9 +63,11 @@ MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb
 TOP_BINARIES := $(BUILD)/top_sr32/Vstg_top_tb $(BUILD)/top_lr32/Vstg_top_tb
 endif
 
-ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(TOP_BINARIES)
+ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(ADAPT_BINARIES) \
+	$(TOP_BINARIES)
 
 build-test-ctl: $(CTL_BINARIES)
 build-test-mlse: $(MLSE_BINARIES)
 build-test-ffe: $(FFE_BINARIES)
+build-test-adapt: $(ADAPT_BINARIES)
 build-test-top: $(TOP_BINARIES)

@@ -43,6 +43,9 @@ rtl/mlse/stg_mlse_path.sv
 rtl/mlse/stg_mlse_rank.sv
 rtl/mlse/stg_mlse_survivor.sv
 rtl/mlse/stg_mlse_vecmat.sv
+rtl/adapt/stg_adapt.sv
+rtl/adapt/stg_adapt_corr.sv
+rtl/adapt/stg_adapt_window.sv
 rtl/decode/stg_decode.sv
 rtl/top/stg_pam4rx_core.sv
 rtl/top/stg_pam4rx_lr.sv

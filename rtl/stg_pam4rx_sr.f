@@ -31,6 +31,9 @@ rtl/trim/stg_trim.sv
 rtl/trim/stg_trim_agc.sv
 rtl/trim/stg_trim_offset.sv
 rtl/trim/stg_trim_rotate.sv
+rtl/adapt/stg_adapt.sv
+rtl/adapt/stg_adapt_corr.sv
+rtl/adapt/stg_adapt_window.sv
 rtl/decode/stg_decode.sv
 rtl/top/stg_pam4rx_core.sv
 rtl/top/stg_pam4rx_sr.sv

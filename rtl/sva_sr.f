@@ -1,3 +1,4 @@
+rtl/sva/stg_adapt_chk.sv
 rtl/sva/stg_apb_regs_chk.sv
 rtl/sva/stg_cdr_chk.sv
 rtl/sva/stg_commit_ctrl_chk.sv

@@ -202,6 +202,18 @@ package stg_pkg;
   localparam int unsigned UPD_FB = NT_MAX;  // 24
   localparam int unsigned UPD_LEVEL0 = NT_MAX + 1;  // 25..28
 
+  // ADAPTATION ENGINE
+  localparam int unsigned ADAPT_LANES = 16;  // lanes 0..15 of every block are correlated
+  localparam int unsigned ADAPT_FRAC = 15;  // accumulator bits below the coefficient LSB
+  localparam int unsigned ADAPT_ACC_W = COEF_W + ADAPT_FRAC;
+  localparam int unsigned ADAPT_CORR_W = 7;  // -48..48, feedback correlation
+  localparam int unsigned LAT_ADAPT = 2;  // slicer output to the update port
+
+  // Coefficients in visiting order: taps, feedback, four levels
+  function automatic int unsigned adapt_coefs(variant_e variant);
+    return ntaps(variant) + 5;
+  endfunction
+
   // STATUS SNAPSHOT
   typedef struct packed {
     logic [PI_W-1:0] pi_code;
