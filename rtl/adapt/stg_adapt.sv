@@ -22,6 +22,7 @@ module stg_adapt
   localparam int unsigned SUM_W = ADAPT_ACC_W + 1;  // accumulator plus one step
   localparam int unsigned LEAK_BASE = 16;
   localparam int unsigned MU_W = 4;
+  localparam int unsigned TAP_W = $clog2(NT);
 
   typedef logic signed [ADAPT_ACC_W-1:0] acc_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -124,6 +125,7 @@ module stg_adapt
 
   // COEFFICIENT OF THE VISIT
   logic is_tap;
+  logic [TAP_W-1:0] tap_index;
   logic is_fb;
   logic [1:0] level_index;
   logic [UPD_SEL_W-1:0] select;
@@ -135,9 +137,9 @@ module stg_adapt
   coef_t bound_low;
   coef_t bound_high;
   logic [MU_W-1:0] mu;
-  frac_t [NC-1:0] frac_q;
 
   assign is_tap = position_q < POS_W'(NT);
+  assign tap_index = TAP_W'(position_q);
   assign is_fb = position_q == POS_W'(NT);
   assign level_index = 2'(position_q - POS_W'(NT + 1));
   assign tap_active = 5'(position_q) < block_ntaps;
@@ -150,12 +152,8 @@ module stg_adapt
     bound_high = coef_t'({1'b0, block_bound_tap});
     bound_low = -bound_high;
     if (is_tap) begin
-      for (int tap = 0; tap < NT; tap++) begin
-        if (position_q == POS_W'(tap)) begin
-          coef = block_ffe[tap];
-          held = block_hold_tap[tap] && tap_active;
-        end
-      end
+      coef = block_ffe[tap_index];
+      held = block_hold_tap[tap_index] && tap_active;
     end else if (is_fb) begin
       select = UPD_SEL_W'(UPD_FB);
       coef = coef_t'(block_feedback);
@@ -188,14 +186,7 @@ module stg_adapt
   logic [MU_W-1:0] leak;
   logic [MU_W:0] leak_shift;
 
-  always_comb begin
-    frac = '0;
-    for (int index = 0; index < NC; index++) begin
-      if (position_q == POS_W'(index)) begin
-        frac = frac_q[index];
-      end
-    end
-  end
+  assign frac = frac_ring_q[0];
 
   assign acc = {coef, frac};
   assign leak = block_leak;
@@ -205,7 +196,6 @@ module stg_adapt
   // STAGE A REGISTERS
   logic a_write_q;
   logic a_tag_q;
-  logic [POS_W-1:0] a_position_q;
   logic [UPD_SEL_W-1:0] a_select_q;
   logic a_zero_q;
   logic a_negate_q;  // taps move against the correlation
@@ -225,7 +215,6 @@ module stg_adapt
 
   always_ff @(posedge clk_dsp) begin
     a_tag_q <= slc_dec.tag;
-    a_position_q <= position_q;
     a_select_q <= select;
     a_zero_q <= zero;
     a_negate_q <= is_tap;
@@ -262,7 +251,7 @@ module stg_adapt
   assign updated = a_zero_q ? '0 : acc_t'(clamped);
 
   // UPDATE PORT
-  logic [POS_W-1:0] b_position_q;
+  logic b_shift_q;  // the ring rotated once since the visit
   frac_t b_frac_q;
 
   always_ff @(posedge clk_dsp) begin
@@ -277,26 +266,44 @@ module stg_adapt
     upd.tag <= a_tag_q;
     upd.sel <= a_select_q;
     upd.value <= updated[ADAPT_ACC_W-1:ADAPT_FRAC];
-    b_position_q <= a_position_q;
+    b_shift_q <= slc_dec.valid;
     b_frac_q <= updated[ADAPT_FRAC-1:0];
   end
 
   // FRACTIONS
-  // The fraction is kept on exactly the edge the commit controller writes the coefficient,
-  // and a flip clears every fraction so that each accumulator restarts from the new set.
+  // The fractions sit in a ring that rotates with every valid slicer block, so the head is
+  // always the visited coefficient. The fraction of a visit is written back two cycles later,
+  // one to three places from the head depending on the blocks taken in since. It is kept on
+  // exactly the edge the commit controller writes the coefficient, and a flip clears every
+  // fraction so that each accumulator restarts from the new set.
+  frac_t [NC-1:0] frac_ring_q;
+  frac_t [NC-1:0] frac_ring_next;
   logic accepted;
+  logic [1:0] write_back;
 
   assign accepted = upd.valid && (upd.tag == sets.work_tag) && !flip;
+  assign write_back = 2'(b_shift_q) + 2'(slc_dec.valid);
+
+  always_comb begin
+    frac_ring_next = frac_ring_q;
+    if (slc_dec.valid) begin
+      for (int index = 0; index < NC - 1; index++) begin
+        frac_ring_next[index] = frac_ring_q[index+1];
+      end
+      frac_ring_next[NC-1] = frac_ring_q[0];
+    end
+    for (int back = 0; back < 3; back++) begin
+      if (accepted && write_back == 2'(back)) begin
+        frac_ring_next[NC-1-back] = b_frac_q;
+      end
+    end
+  end
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n || flip) begin
-      frac_q <= '0;
-    end else if (accepted) begin
-      for (int index = 0; index < NC; index++) begin
-        if (b_position_q == POS_W'(index)) begin
-          frac_q[index] <= b_frac_q;
-        end
-      end
+      frac_ring_q <= '0;
+    end else begin
+      frac_ring_q <= frac_ring_next;
     end
   end
 

@@ -25,14 +25,7 @@ module stg_adapt_corr
   logic [COUNT_W-1:0] disagree_count;
   logic signed [ADAPT_CORR_W-1:0] tap_corr;
 
-  always_comb begin
-    regressor = '0;
-    for (int tap = 0; tap < NT; tap++) begin
-      if (position == POS_W'(tap)) begin
-        regressor = x_sign[NT-1-tap+:ADAPT_LANES];
-      end
-    end
-  end
+  assign regressor = ADAPT_LANES'(x_sign >> (POS_W'(NT - 1) - position));
 
   assign disagree = regressor ^ e_sign;
 

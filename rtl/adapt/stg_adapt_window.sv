@@ -64,17 +64,10 @@ module stg_adapt_window
   assign main = block_tag ? sets.set1.shape.main : sets.set0.shape.main;
 
   // WINDOW SELECT
-  // A main cursor beyond NT - 1 selects no samples; the spec leaves those updates open.
+  // A main cursor beyond NT - 1 shifts in zeros; the spec leaves those updates open.
   logic [WINDOW-1:0] selected;
 
-  always_comb begin
-    selected = '0;
-    for (int offset = 0; offset < NT; offset++) begin
-      if (main == 5'(offset)) begin
-        selected = span[offset+:WINDOW];
-      end
-    end
-  end
+  assign selected = WINDOW'(span >> main);
 
   // ALIGNMENT
   logic [ALIGN-1:0][WINDOW-1:0] delay;
