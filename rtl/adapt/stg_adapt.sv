@@ -180,6 +180,7 @@ module stg_adapt
   assign write = slc_dec.valid && adapt_run && !block_freeze && !held;
 
   // LEAKAGE
+  frac_t [NC-1:0] frac_ring_q;  // head is the visited coefficient
   frac_t frac;
   acc_t  acc;
   acc_t  acc_leaked;
@@ -276,7 +277,6 @@ module stg_adapt
   // one to three places from the head depending on the blocks taken in since. It is kept on
   // exactly the edge the commit controller writes the coefficient, and a flip clears every
   // fraction so that each accumulator restarts from the new set.
-  frac_t [NC-1:0] frac_ring_q;
   frac_t [NC-1:0] frac_ring_next;
   logic accepted;
   logic [1:0] write_back;
