@@ -666,6 +666,13 @@ the commit controller never acts on them.
 With ``M`` or ``N`` outside the ranges of `FFE`_ the written values are unspecified but
 stay within their bounds and the holds are kept.
 
+The hardware keeps only the sign bits of the trimmed samples. Once block b is complete at
+the trim output, the 16 + NT - 1 signs from ``x_t[M - NT + 1]`` to ``x_t[15 + M]`` are
+selected and delayed to the slicer output of block b. One correlator and one accumulator
+datapath serve every coefficient, and the fractions sit in a ring that rotates with every
+valid slicer block. A coefficient is read again only NC valid blocks after its last visit,
+at least 13 cycles, so its previous update has always reached the working set by then.
+
 Timing, tags and flips
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -41,6 +41,9 @@ $(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_
 $(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES)))
 $(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES)))
 ADAPT_BINARIES := $(foreach b,adapt_lr16 adapt_sr16 adapt_lr32 adapt_sr32,$(BUILD)/$(b)/Vstg_adapt_tb)
+$(eval $(call vbuild,adapt_conv_sr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=1,-f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
+$(eval $(call vbuild,adapt_conv_lr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=0,-f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
+ADAPT_BINARIES += $(BUILD)/adapt_conv_sr32/Vstg_adapt_conv_tb $(BUILD)/adapt_conv_lr32/Vstg_adapt_conv_tb
 
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv

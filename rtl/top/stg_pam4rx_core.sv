@@ -130,12 +130,6 @@ module stg_pam4rx_core
   assign seq.seq_gear    = '0;
   assign seq.seq_mlse_en = 1'b0;
 
-  // No adaptation engine yet
-  assign upd.valid       = 1'b0;
-  assign upd.tag         = 1'b0;
-  assign upd.sel         = '0;
-  assign upd.value       = '0;
-
   // No histogram RAM yet: every read returns zero
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -210,6 +204,26 @@ module stg_pam4rx_core
       .freq      (freq),
       .slip_late (slip_late),
       .slip_early(slip_early)
+  );
+
+  // ADAPTATION
+  // adapt_run stays high until the bring-up sequencer drives it
+  logic adapt_run;
+
+  assign adapt_run = 1'b1;
+
+  stg_adapt #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_adapt (
+      .clk_dsp  (clk_dsp),
+      .rst_dsp_n(rst_dsp_n),
+      .adapt_run(adapt_run),
+      .flip     (flip),
+      .trim_blk (trim_blk.dst),
+      .slc_dec  (slc_dec.dst),
+      .sets     (sets.stage),
+      .upd      (upd.adapt)
   );
 
   if (VARIANT == VARIANT_LR) begin : g_mlse
