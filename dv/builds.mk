@@ -62,6 +62,15 @@ CDR_SOURCES := rtl/pkg/stg_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/trim/*.
 $(eval $(call vbuild,cdr_lr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b0,$(CDR_SOURCES)))
 $(eval $(call vbuild,cdr_sr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b1,$(CDR_SOURCES)))
 
+# ADAPTATION
+ADAPT_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/if/stg_upd_if.sv $(wildcard rtl/adapt/*.sv) rtl/sva/stg_adapt_chk.sv dv/unit/adapt/stg_adapt_tb.sv
+$(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_conv_sr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=1,-f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
+$(eval $(call vbuild,adapt_conv_lr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=0,-f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
+
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
 TOP_LR := -f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f
