@@ -792,22 +792,22 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - SNAP_PRBS_ERR
      - RO
      - 0x0
-     - PRBS bit errors, saturating
+     - ``prbs_errors``, bit errors of the checked blocks, saturating
    * - 0x034
      - SNAP_PRBS_BITS
      - RO
      - 0x0
-     - PRBS bits checked / 2^16, saturating
+     - ``prbs_bits_hi``, bits 47:16 of the saturating count of checked bits
    * - 0x038
      - SNAP_SNR_SIG
      - RO
      - 0x0
-     - SNR signal sum of the last window
+     - ``snr_signal``, sum of ``y_k^2`` of the last complete window, saturating
    * - 0x03C
      - SNAP_SNR_ERR
      - RO
      - 0x0
-     - SNR error sum of the last window
+     - ``snr_error``, sum of ``e_k^2`` of the last complete window, saturating
    * - 0x040
      - HIST_ADDR
      - RW
@@ -939,8 +939,9 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [7:0] bound_tap, [14:8] bound_fb, [22:16] level_min, [30:24] level_max
      - 255, 127, 8, 120
    * - 25
-     - [1:0] prbs_poly (0 PRBS7, 1 PRBS15, 2 PRBS31), [2] prbs_en, [3] hist_mode,
-       [11:8] snr_window
+     - [1:0] prbs_poly (0 PRBS7, 1 PRBS15, 2 and 3 PRBS31), [2] prbs_en, [3] hist_mode
+       (0 previous symbol, 1 slice pair), [11:8] snr_window (window of 2^snr_window
+       valid blocks)
      - 2, 0, 0, 10
    * - 26
      - [15:0] t_sigdet, [31:16] t_agc
@@ -957,20 +958,154 @@ Both DSP-side sets reset to the defaults of the bank and shadow words above.
 Monitors
 --------
 
-The monitors are not built yet. They take only valid blocks.
+Three monitors watch the data path: an SNR meter on the slicer, a two-dimensional
+histogram on the FFE output and a PRBS checker on the decoded bits. Each takes in only
+valid blocks and reads its fields from the set named by the tag of the block it takes in.
+In the timing rules below a block is named by the input edge ``n`` that captured it, and
+two latencies are used:
 
-* SNR: over ``2^snr_window`` valid blocks, the sums of ``y_k^2`` and ``e_k^2`` over lanes
-  0 to 15 (32 bits, saturating) are kept; the last complete window is in the snapshot.
-* Histogram: 32 columns of ``(y + 128) >> 3`` by 16 rows, the row being the previous
-  lane's ``(y + 128) >> 4`` (``hist_mode`` 0) or the slice group ``slice >> 1`` (mode
-  1), of 16-bit saturating counters in one 1R1W RAM, one sample (lane 0) per valid block,
-  with read-modify-write forwarding. HIST_RUN clears the RAM (512 cycles) and starts
-  counting, HIST_STOP stops it. A counter reaching 65,535 raises HIST_FULL.
-* PRBS checker on the decoded bits in transmit order (before the order options): PRBS7,
-  15 or 31 selected by ``prbs_poly``, self-synchronizing from the received bits, counting
-  bit errors and checked bits while ``prbs_en`` is 1. Sync is lost after 32 errors in one
-  block. An error raises the PRBS event. CLEAR zeroes the counters.
-* LOS is the fall of signal detect, LOL the fall of lock.
+* ``Lf = 3 + B + P``, where ``B + P`` is the FFE latency of the table in `Latency`_
+  (FFE block after edge ``n + Lf - 1``), and ``Ls = Lf + 3`` (slicer block after edge
+  ``n + Ls - 1``). ``Ls`` is 11 for LR at 32 and 160 lanes, 12 for LR at 16 lanes and
+  10 for SR.
+* ``Ld``, the data latency (decoded block in the decode's first register after edge
+  ``n + Ld - 2``).
+
+SNR meter
+~~~~~~~~~
+
+For every valid slicer block the meter forms, over lanes 0 to 15:
+
+.. code-block:: text
+
+   s = sum of y_k^2        y from the FFE block that the slicer block decided
+   q = sum of e_k^2        e from the slicer (errors of the slicer decisions, also in LR)
+
+A window is ``2^snr_window`` valid slicer blocks long, counted by a window counter that
+advances on every valid slicer block, resets to 0 and restarts after each window. A
+block ends a window when the counter is at least ``2^snr_window - 1``, with
+``snr_window`` from that block's set. The sums ``S`` and ``Q`` of the window are 32 bits
+unsigned and saturate at ``2^32 - 1``. When a block ends a window, ``snr_signal`` and
+``snr_error`` take the window's sums including that block, and both sums restart from 0
+with the next valid block. Invalid blocks change nothing. A block that ends a window
+changes ``snr_signal`` and ``snr_error`` on edge ``n + Ls + 2``. Both read 0 until the
+first window ends.
+
+Histogram
+~~~~~~~~~
+
+The histogram holds 512 bins of 16-bit counters in one 1R1W RAM. Bin ``row x 32 +
+column`` is addressed by HIST_ADDR. Every valid FFE block gives one sample from lanes 0
+and 1 (and from the block's ADC slice in mode 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``hist_mode``
+     - column (0 to 31)
+     - row (0 to 15)
+   * - 0
+     - ``(y_1 + 128) >> 3``
+     - ``(y_0 + 128) >> 4``, the previous symbol
+   * - 1
+     - ``(y_1 + 128) >> 3``
+     - ``((adc_slice + 1) mod 32) >> 1``, the slice pair of lane 1
+
+The histogram is idle after reset and counts nothing.
+
+* HIST_RUN clears every bin, one per cycle for 512 cycles, and then counts. A HIST_RUN
+  during a clear restarts the clear from bin 0. No sample is taken while a clear is in
+  progress.
+* HIST_STOP ends counting. During a clear it lets the clear finish, and counting does not
+  start. Samples already taken are still added.
+* While counting, every valid FFE block adds 1 to its bin, saturating at 65,535. The
+  count of a block is in the RAM after edge ``n + Lf + 2`` unless it was deferred (below).
+
+Updates are read-modify-write through the RAM's one read port, with the new count of an
+update forwarded to the next one, so back-to-back samples of one bin all count. A
+HIST_ADDR read shares the read port with the updates:
+
+* It is served at once when the cycle's sample needs no RAM read (no sample, or a sample
+  of the bin being updated in the cycle before) or reads the same bin.
+* Otherwise, when no hit is deferred, the cycle's sample is deferred: it is held with a
+  count of 1, later samples of its bin add to that count, and it is written as one update
+  on the first cycle without a sample. The read is served at once.
+* Otherwise the read waits for a cycle of the first kind. With every block valid and
+  every sample in a bin other than the deferred one this can last while counting runs,
+  so software stops the histogram when it needs a bounded read time.
+
+A read returns the count of the bin in the RAM at that moment, so an update of the same
+bin that is in flight or deferred may or may not be in it; no update is ever lost, and
+after HIST_STOP and 4 cycles every read returns the final count. A read during a clear
+returns the old count or 0.
+
+Every update whose new count is 65,535 raises the HIST_FULL event, including updates of a
+counter that was already saturated.
+
+PRBS checker
+~~~~~~~~~~~~
+
+The checker takes the ``N = 2 x LANES`` decoded bits of every block in transmit order,
+before the lane and bit order options: lane 0 first, and within a symbol the MSB of
+``gray(u_k)`` first. It checks one of three sequences, chosen by ``prbs_poly``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``prbs_poly``
+     - sequence
+     - recurrence on the bit stream
+   * - 0
+     - PRBS7, ``x^7 + x^6 + 1``
+     - ``b[i] = b[i-7] ^ b[i-6]``
+   * - 1
+     - PRBS15, ``x^15 + x^14 + 1``
+     - ``b[i] = b[i-15] ^ b[i-14]``
+   * - 2 and 3
+     - PRBS31, ``x^31 + x^28 + 1``
+     - ``b[i] = b[i-31] ^ b[i-28]``
+
+The sequences are not inverted. The checker keeps a sync flag (reset 0), a generator
+state ``G`` and the last 31 received bits of the previous block with that block's valid
+bit. For every decoded block ``j``, valid or not, with ``en`` and ``poly`` from its set:
+
+.. code-block:: text
+
+   R         = sync ? G : last bits of block j-1
+   E         = the N bits that continue R under the recurrence
+   err       = number of bits where block j differs from E
+   checked   = en & valid(j) & sync
+   acquire   = en & valid(j) & !sync & valid(j-1) & (err == 0)
+   loss      = checked & (err >= 32)
+   G         = last bits of E                       after every block
+   sync      = !en ? 0 : loss(j-2) ? 0 : acquire ? 1 : sync
+
+Out of sync the previous block seeds the generator, and the first block that continues
+it without error brings the checker into sync, so the block after it is the first one
+checked. A block with 32 or more errors drops sync two blocks later, so the two blocks
+that follow it are still checked and counted. The generator runs free in sync, over
+invalid blocks as well, because the line does not stop while a block is invalid. At
+LANES = 16 a block has 32 bits, so only a block with every bit wrong drops sync.
+
+Counts and events:
+
+* Only checked blocks count: the error counter (32 bits) adds ``err`` and the bit counter
+  (48 bits) adds ``N``. Both saturate. ``prbs_errors`` is the error counter and
+  ``prbs_bits_hi`` is bits 47:16 of the bit counter. Out of sync nothing is counted.
+* A checked block is in the counters after edge ``n + Ld + 1``. ``prbs_sync`` rises on
+  edge ``n + Ld - 1`` of the block that acquires and falls on edge ``n + Ld + 1`` of the
+  block two after the one that lost sync, or on the edge ``n + Ld - 1`` of a block with
+  ``en`` = 0.
+* Every checked block with at least one error raises the PRBS event.
+* CLEAR zeroes both counters; counts of a block added on the same edge are dropped. It
+  leaves the sync flag and the generator alone.
+* ``prbs_en`` = 0 holds the counters, raises no event and clears the sync flag, so the
+  checker acquires again when it is enabled.
+
+Loss of signal and loss of lock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LOS event is the fall of signal detect and the LOL event the fall of lock.
 
 Bring-up sequencer
 ------------------
