@@ -44,5 +44,9 @@ rtl/mlse/stg_mlse_rank.sv
 rtl/mlse/stg_mlse_survivor.sv
 rtl/mlse/stg_mlse_vecmat.sv
 rtl/decode/stg_decode.sv
+rtl/mon/stg_snr.sv
+rtl/mon/stg_hist.sv
+rtl/mon/stg_prbs.sv
+rtl/mon/stg_monitor.sv
 rtl/top/stg_pam4rx_core.sv
 rtl/top/stg_pam4rx_lr.sv

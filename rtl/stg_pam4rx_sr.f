@@ -32,5 +32,9 @@ rtl/trim/stg_trim_agc.sv
 rtl/trim/stg_trim_offset.sv
 rtl/trim/stg_trim_rotate.sv
 rtl/decode/stg_decode.sv
+rtl/mon/stg_snr.sv
+rtl/mon/stg_hist.sv
+rtl/mon/stg_prbs.sv
+rtl/mon/stg_monitor.sv
 rtl/top/stg_pam4rx_core.sv
 rtl/top/stg_pam4rx_sr.sv

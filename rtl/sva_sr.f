@@ -5,3 +5,6 @@ rtl/sva/stg_decode_chk.sv
 rtl/sva/stg_ffe_chk.sv
 rtl/sva/stg_slicer_chk.sv
 rtl/sva/stg_trim_chk.sv
+rtl/sva/stg_hist_chk.sv
+rtl/sva/stg_prbs_chk.sv
+rtl/sva/stg_snr_chk.sv

@@ -10,6 +10,7 @@ module stg_decode
            stg_dec_if.dst                 slc_dec,
            stg_blk_if.dst                 mlse_blk,
            stg_set_if.stage               sets,
+           stg_blk_if.src                 bits_blk,       // decoded bits in transmit order
     output logic            [2*LANES-1:0] rx_data,
     output logic                          rx_valid,
     output logic            [  LANES-1:0] rx_reliability
@@ -168,6 +169,11 @@ module stg_decode
     order_bits        <= decoded_bits;
     order_reliability <= decoded_reliability;
   end
+
+  // TRANSMIT ORDER TAP
+  assign bits_blk.valid = order_valid;
+  assign bits_blk.tag   = order_tag;
+  assign bits_blk.data  = order_bits;
 
   // LANE AND BIT ORDER
   bits_t [LANES-1:0] placed_bits;

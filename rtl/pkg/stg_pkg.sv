@@ -221,6 +221,25 @@ package stg_pkg;
     logic [31:0] snr_error;
   } status_t;
 
+  // MONITORS
+  localparam int unsigned SNR_LANES = 16;  // lanes 0..15 feed the SNR sums
+  localparam int unsigned SNR_SUM_W = 32;
+  localparam int unsigned HIST_COLUMNS = 32;
+  localparam int unsigned HIST_ROWS = 16;
+  localparam int unsigned HIST_BINS = HIST_COLUMNS * HIST_ROWS;
+  localparam int unsigned HIST_BIN_W = 9;
+  localparam int unsigned HIST_COUNT_W = 16;
+  localparam int unsigned PRBS_STATE_W = 31;  // longest generator, PRBS31
+  localparam int unsigned PRBS_LOSS_ERRORS = 32;  // errors in one block that drop sync
+  localparam int unsigned PRBS_ERR_W = 32;
+  localparam int unsigned PRBS_BITS_W = 48;  // the status shows bits 47:16
+
+  typedef enum logic [1:0] {
+    PRBS_POLY_7  = 2'd0,
+    PRBS_POLY_15 = 2'd1,
+    PRBS_POLY_31 = 2'd2
+  } prbs_poly_e;
+
   // COMMANDS ACROSS THE CDC
   localparam int unsigned CMDS = 5;
   localparam int unsigned CMD_START = 0;

@@ -59,6 +59,10 @@ module stg_pam4rx_core
       .WIDTH(SYM_W + 1)
   ) mlse_blk ();
   stg_dec_if #(.LANES(LANES)) slc_dec ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(SYM_W)
+  ) bits_blk ();
 
   logic                                    in_tag;  // testbench observation point
   logic                                    flip;  // testbench observation point
@@ -81,6 +85,14 @@ module stg_pam4rx_core
   logic        [          15:0]            flip_count;
   logic        [    CTLE_W-1:0]            work_ctle_code;
   logic                                    work_faid_en;
+
+  logic        [PRBS_ERR_W-1:0]            prbs_errors;
+  logic        [PRBS_ERR_W-1:0]            prbs_bits_hi;
+  logic                                    prbs_sync;
+  logic        [ SNR_SUM_W-1:0]            snr_signal;
+  logic        [ SNR_SUM_W-1:0]            snr_error;
+  logic                                    prbs_event;
+  logic                                    hist_full_event;
 
   // CONFIGURATION PLANE
   stg_apb_regs #(
@@ -135,16 +147,6 @@ module stg_pam4rx_core
   assign upd.tag         = 1'b0;
   assign upd.sel         = '0;
   assign upd.value       = '0;
-
-  // No histogram RAM yet: every read returns zero
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      hist_rd_valid <= 1'b0;
-    end else begin
-      hist_rd_valid <= hist_rd_req;
-    end
-  end
-  assign hist_rd_data = '0;
 
   // INPUT REGISTER
   always_ff @(posedge clk_dsp) begin
@@ -237,15 +239,42 @@ module stg_pam4rx_core
       .slc_dec       (slc_dec.dst),
       .mlse_blk      (mlse_blk.dst),
       .sets          (sets.stage),
+      .bits_blk      (bits_blk.src),
       .rx_data       (rx_data),
       .rx_valid      (rx_valid),
       .rx_reliability(rx_reliability)
   );
 
-  // Commands, slips and the histogram address have no consumer until the sequencer and monitors exist
+  // MONITORS
+  stg_monitor #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_monitor (
+      .clk_dsp        (clk_dsp),
+      .rst_dsp_n      (rst_dsp_n),
+      .ffe_blk        (ffe_blk.dst),
+      .in_slice       (in_slice),
+      .slc_dec        (slc_dec.dst),
+      .bits_blk       (bits_blk.dst),
+      .sets           (sets.stage),
+      .cmd_pulse      (cmd_pulse),
+      .hist_rd_req    (hist_rd_req),
+      .hist_rd_addr   (hist_rd_addr),
+      .hist_rd_valid  (hist_rd_valid),
+      .hist_rd_data   (hist_rd_data),
+      .prbs_errors    (prbs_errors),
+      .prbs_bits_hi   (prbs_bits_hi),
+      .prbs_sync      (prbs_sync),
+      .snr_signal     (snr_signal),
+      .snr_error      (snr_error),
+      .prbs_event     (prbs_event),
+      .hist_full_event(hist_full_event)
+  );
+
+  // Slips and the sequencer port have no consumer until the sequencer exists
   logic unused_inputs;
   assign unused_inputs = ^{
-    cmd_pulse, slip_late, slip_early, hist_rd_addr, in_tag, seq.sw_pending, seq.seq_done, seq.flip
+    slip_late, slip_early, in_tag, seq.sw_pending, seq.seq_done, seq.flip
   };
 
   // ANALOG CONTROL
@@ -278,6 +307,10 @@ module stg_pam4rx_core
     event_pulse[EV_LOS-1] = signal_detect_q & ~signal_detect;
     event_pulse[EV_LOL-1] = lock_q & ~lock;
 
+    // Monitor events
+    event_pulse[EV_PRBS-1]      = prbs_event;
+    event_pulse[EV_HIST_FULL-1] = hist_full_event;
+
     status                = '0;
     status.pi_code        = pi_code;
     status.freq           = freq;
@@ -288,6 +321,13 @@ module stg_pam4rx_core
     status.work_tag       = sets.work_tag;
     status.flip_count     = flip_count;
     status.offset         = offset;
+
+    // Monitor status
+    status.prbs_errors  = prbs_errors;
+    status.prbs_bits_hi = prbs_bits_hi;
+    status.prbs_sync    = prbs_sync;
+    status.snr_signal   = snr_signal;
+    status.snr_error    = snr_error;
   end
 
 endmodule
