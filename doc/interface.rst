@@ -1017,7 +1017,8 @@ The histogram is idle after reset and counts nothing.
   during a clear restarts the clear from bin 0. No sample is taken while a clear is in
   progress.
 * HIST_STOP ends counting. During a clear it lets the clear finish, and counting does not
-  start. Samples already taken are still added.
+  start. Samples already taken are still added. When both commands arrive on one cycle,
+  HIST_RUN wins.
 * While counting, every valid FFE block adds 1 to its bin, saturating at 65,535. The
   count of a block is in the RAM after edge ``n + Lf + 2`` unless it was deferred (below).
 
@@ -1028,8 +1029,8 @@ HIST_ADDR read shares the read port with the updates:
 * It is served at once when the cycle's sample needs no RAM read (no sample, or a sample
   of the bin being updated in the cycle before) or reads the same bin.
 * Otherwise, when no hit is deferred, the cycle's sample is deferred: it is held with a
-  count of 1, later samples of its bin add to that count, and it is written as one update
-  on the first cycle without a sample. The read is served at once.
+  count of 1 and the read is served at once. The deferred hit is written as one update on
+  the next cycle without a sample or with a sample of its bin, which then adds to it.
 * Otherwise the read waits for a cycle of the first kind. With every block valid and
   every sample in a bin other than the deferred one this can last while counting runs,
   so software stops the histogram when it needs a bounded read time.
@@ -1093,9 +1094,8 @@ Counts and events:
   (48 bits) adds ``N``. Both saturate. ``prbs_errors`` is the error counter and
   ``prbs_bits_hi`` is bits 47:16 of the bit counter. Out of sync nothing is counted.
 * A checked block is in the counters after edge ``n + Ld + 1``. ``prbs_sync`` rises on
-  edge ``n + Ld - 1`` of the block that acquires and falls on edge ``n + Ld + 1`` of the
-  block two after the one that lost sync, or on the edge ``n + Ld - 1`` of a block with
-  ``en`` = 0.
+  edge ``n + Ld - 1`` of the block that acquires. It falls on edge ``n + Ld + 1`` when
+  block ``n`` lost sync, and on edge ``n + Ld - 1`` when block ``n`` has ``en`` = 0.
 * Every checked block with at least one error raises the PRBS event.
 * CLEAR zeroes both counters; counts of a block added on the same edge are dropped. It
   leaves the sync flag and the generator alone.

@@ -34,6 +34,13 @@ $(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES)))
 $(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES)))
 MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb $(BUILD)/mlse32/Vstg_mlse_tb
 
+# MONITORS
+MON_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/common/stg_ram_1r1w.sv $(wildcard rtl/mon/*.sv) \
+	rtl/sva/stg_snr_chk.sv rtl/sva/stg_hist_chk.sv rtl/sva/stg_prbs_chk.sv dv/unit/mon/stg_monitor_tb.sv
+$(eval $(call vbuild,mon32,stg_monitor_tb,-GLANES=32,$(MON_SOURCES)))
+$(eval $(call vbuild,mon160,stg_monitor_tb,-GLANES=160,$(MON_SOURCES)))
+MON_BINARIES := $(BUILD)/mon32/Vstg_monitor_tb $(BUILD)/mon160/Vstg_monitor_tb
+
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
 TOP_LR := -f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f
@@ -55,9 +62,10 @@ MLSE_BINARIES := $(BUILD)/mlse16/Vstg_mlse_tb
 TOP_BINARIES := $(BUILD)/top_sr32/Vstg_top_tb $(BUILD)/top_lr32/Vstg_top_tb
 endif
 
-ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(TOP_BINARIES)
+ALL_BINARIES := $(ENV_BINARIES) $(CTL_BINARIES) $(MLSE_BINARIES) $(FFE_BINARIES) $(MON_BINARIES) $(TOP_BINARIES)
 
 build-test-ctl: $(CTL_BINARIES)
 build-test-mlse: $(MLSE_BINARIES)
 build-test-ffe: $(FFE_BINARIES)
+build-test-mon: $(MON_BINARIES)
 build-test-top: $(TOP_BINARIES)
