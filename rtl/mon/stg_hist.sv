@@ -2,18 +2,20 @@
 module stg_hist
   import stg_pkg::*;
 (
-    input  logic                               clk_dsp,
-    input  logic                               rst_dsp_n,
-           stg_blk_if.dst                      ffe_blk,
-    input  logic            [             4:0] ffe_slice,  // ADC slice of lane 0 of the FFE block
-           stg_set_if.stage                    sets,
-    input  logic                               run,
-    input  logic                               stop,
-    input  logic                               rd_req,
-    input  logic            [  HIST_BIN_W-1:0] rd_addr,
-    output logic                               rd_valid,
-    output logic            [HIST_COUNT_W-1:0] rd_data,
-    output logic                               full_event
+    input  logic                    clk_dsp,
+    input  logic                    rst_dsp_n,
+    input  logic                    sample_valid,  // FFE block valid
+    input  y_t                      y0,
+    input  y_t                      y1,
+    input  logic [             4:0] slice,         // ADC slice of lane 0
+    input  logic                    mode,
+    input  logic                    run,
+    input  logic                    stop,
+    input  logic                    rd_req,
+    input  logic [  HIST_BIN_W-1:0] rd_addr,
+    output logic                    rd_valid,
+    output logic [HIST_COUNT_W-1:0] rd_data,
+    output logic                    full_event
 );
 
   localparam logic [HIST_COUNT_W-1:0] COUNT_MAX = '1;
@@ -26,12 +28,6 @@ module stg_hist
     HIST_CLEAR,
     HIST_COUNT
   } hist_state_e;
-
-  // Lanes 2 and above are not sampled
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_lanes;
-  assign unused_lanes = ^ffe_blk.data;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RUN, STOP AND CLEAR
   hist_state_e state_q;
@@ -69,27 +65,24 @@ module stg_hist
   end
 
   // SAMPLE
-  /* verilator lint_off UNUSEDSIGNAL */
-  set_t       sample_set;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0] slice_pair;
   logic [3:0] row;
   logic [4:0] column;
   logic       sample_valid_q;
   bin_t       sample_bin_q;
 
-  assign sample_set = sets.view(ffe_blk.tag);
-  assign slice_pair = 4'((ffe_slice + 5'd1) >> 1);  // lane 1 sits on the next slice
+  assign slice_pair = 4'((slice + 5'd1) >> 1);  // lane 1 sits on the next slice
+
   // Adding 128 to a signed sample inverts its sign bit
-  assign column = {~ffe_blk.data[1][Y_W-1], ffe_blk.data[1][Y_W-2-:4]};
-  assign row    = sample_set.ctrl.hist_mode ? slice_pair : {~ffe_blk.data[0][Y_W-1], ffe_blk.data[0][Y_W-2-:3]};
+  assign column = {~y1[Y_W-1], y1[Y_W-2-:4]};
+  assign row    = mode ? slice_pair : {~y0[Y_W-1], y0[Y_W-2-:3]};
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       sample_valid_q <= 1'b0;
       sample_bin_q   <= '0;
     end else begin
-      sample_valid_q <= ffe_blk.valid && (state_q == HIST_COUNT) && !stop && !run;
+      sample_valid_q <= sample_valid && (state_q == HIST_COUNT) && !stop && !run;
       sample_bin_q   <= {row, column};
     end
   end

@@ -36,6 +36,15 @@ module stg_monitor
     slice_pipe <= {slice_pipe[SLICE_DELAY-2:0], in_slice};
   end
 
+  // CONFIGURATION OF EACH MONITORED BLOCK
+  /* verilator lint_off UNUSEDSIGNAL */
+  set_t hist_set;
+  set_t prbs_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hist_set = sets.view(ffe_blk.tag);
+  assign prbs_set = sets.view(bits_blk.tag);
+
   // MONITORS
   stg_snr u_snr (
       .clk_dsp   (clk_dsp),
@@ -48,18 +57,20 @@ module stg_monitor
   );
 
   stg_hist u_hist (
-      .clk_dsp   (clk_dsp),
-      .rst_dsp_n (rst_dsp_n),
-      .ffe_blk   (ffe_blk),
-      .ffe_slice (slice_pipe[SLICE_DELAY-1]),
-      .sets      (sets),
-      .run       (cmd_pulse[CMD_HIST_RUN]),
-      .stop      (cmd_pulse[CMD_HIST_STOP]),
-      .rd_req    (hist_rd_req),
-      .rd_addr   (hist_rd_addr),
-      .rd_valid  (hist_rd_valid),
-      .rd_data   (hist_rd_data),
-      .full_event(hist_full_event)
+      .clk_dsp     (clk_dsp),
+      .rst_dsp_n   (rst_dsp_n),
+      .sample_valid(ffe_blk.valid),
+      .y0          (ffe_blk.data[0]),
+      .y1          (ffe_blk.data[1]),
+      .slice       (slice_pipe[SLICE_DELAY-1]),
+      .mode        (hist_set.ctrl.hist_mode),
+      .run         (cmd_pulse[CMD_HIST_RUN]),
+      .stop        (cmd_pulse[CMD_HIST_STOP]),
+      .rd_req      (hist_rd_req),
+      .rd_addr     (hist_rd_addr),
+      .rd_valid    (hist_rd_valid),
+      .rd_data     (hist_rd_data),
+      .full_event  (hist_full_event)
   );
 
   stg_prbs #(
@@ -67,8 +78,10 @@ module stg_monitor
   ) u_prbs (
       .clk_dsp    (clk_dsp),
       .rst_dsp_n  (rst_dsp_n),
-      .bits_blk   (bits_blk),
-      .sets       (sets),
+      .bits_valid (bits_blk.valid),
+      .bits       (bits_blk.data),
+      .enable     (prbs_set.ctrl.prbs_en),
+      .poly       (prbs_set.ctrl.prbs_poly),
       .clear      (cmd_pulse[CMD_CLEAR]),
       .errors     (prbs_errors),
       .bits_hi    (prbs_bits_hi),

@@ -6,11 +6,13 @@ module stg_prbs
 ) (
     input  logic                             clk_dsp,
     input  logic                             rst_dsp_n,
-           stg_blk_if.dst                    bits_blk,
-           stg_set_if.stage                  sets,
+    input  logic                             bits_valid,
+    input  logic [     LANES-1:0][SYM_W-1:0] bits,        // decoded bits, lane 0 first
+    input  logic                             enable,
+    input  logic [           1:0]            poly,
     input  logic                             clear,
-    output logic            [PRBS_ERR_W-1:0] errors,
-    output logic            [PRBS_ERR_W-1:0] bits_hi,
+    output logic [PRBS_ERR_W-1:0]            errors,
+    output logic [PRBS_ERR_W-1:0]            bits_hi,
     output logic                             sync,
     output logic                             error_event
 );
@@ -24,25 +26,26 @@ module stg_prbs
   localparam logic [PRBS_BITS_W-1:0] BITS_MAX = '1;
 
   typedef logic [PRBS_STATE_W-1:0] state_t;
-  typedef state_t [BITS-1:0] table_t;
 
-  // State bit k holds the stream bit k + 1 places before the block. Entry i of the table
-  // marks the state bits whose sum is bit i of the block.
-  function automatic table_t continuation(int unsigned length, int unsigned tap);
-    table_t masks;
-    state_t older;
-    state_t newer;
-    for (int unsigned i = 0; i < BITS; i++) begin
-      older = (i >= length) ? masks[i-length] : state_t'(1) << (length - 1 - i);
-      newer = (i >= tap) ? masks[i-tap] : state_t'(1) << (tap - 1 - i);
-      masks[i] = older ^ newer;
+  // State bit k holds the stream bit k + 1 places before the block. The mask of bit i of
+  // the block marks the state bits whose sum gives it.
+  function automatic state_t continuation(int unsigned length, int unsigned tap,
+                                          int unsigned index);
+    state_t history[PRBS_STATE_W];
+    state_t fresh;
+    for (int unsigned k = 0; k < PRBS_STATE_W; k++) begin
+      history[k] = state_t'(1) << k;
     end
-    return masks;
+    fresh = '0;
+    for (int unsigned step = 0; step <= index; step++) begin
+      fresh = history[length-1] ^ history[tap-1];
+      for (int unsigned k = PRBS_STATE_W - 1; k > 0; k--) begin
+        history[k] = history[k-1];
+      end
+      history[0] = fresh;
+    end
+    return fresh;
   endfunction
-
-  localparam table_t MASKS_7 = continuation(7, 6);
-  localparam table_t MASKS_15 = continuation(15, 14);
-  localparam table_t MASKS_31 = continuation(31, 28);
 
   function automatic logic [COUNT_W-1:0] count_ones(logic [BITS-1:0] value);
     logic [COUNT_GROUPS-1:0][GROUP_COUNT_W-1:0] partial;
@@ -59,17 +62,6 @@ module stg_prbs
     end
     return total;
   endfunction
-
-  // CONFIGURATION
-  /* verilator lint_off UNUSEDSIGNAL */
-  set_t block_set;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic enable;
-  logic [1:0] poly;
-
-  assign block_set = sets.view(bits_blk.tag);
-  assign enable = block_set.ctrl.prbs_en;
-  assign poly = block_set.ctrl.prbs_poly;
 
   // STAGE 1 COMPARE
   logic              sync_q;
@@ -88,21 +80,28 @@ module stg_prbs
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      received[2*lane]   = bits_blk.data[lane][1];
-      received[2*lane+1] = bits_blk.data[lane][0];
+      received[2*lane]   = bits[lane][1];
+      received[2*lane+1] = bits[lane][0];
     end
   end
 
   assign reference = sync_q ? generator_q : previous_q;
 
-  always_comb begin
-    for (int unsigned i = 0; i < BITS; i++) begin
+  for (genvar i = 0; i < BITS; i++) begin : g_expected
+    localparam state_t MASK_7 = continuation(7, 6, i);
+    localparam state_t MASK_15 = continuation(15, 14, i);
+    localparam state_t MASK_31 = continuation(31, 28, i);
+
+    always_comb begin
       case (poly)
-        PRBS_POLY_7: expected[i] = ^(reference & MASKS_7[i]);
-        PRBS_POLY_15: expected[i] = ^(reference & MASKS_15[i]);
-        default: expected[i] = ^(reference & MASKS_31[i]);
+        PRBS_POLY_7: expected[i] = ^(reference & MASK_7);
+        PRBS_POLY_15: expected[i] = ^(reference & MASK_15);
+        default: expected[i] = ^(reference & MASK_31);
       endcase
     end
+  end
+
+  always_comb begin
     for (int unsigned k = 0; k < PRBS_STATE_W; k++) begin
       expected_tail[k] = expected[BITS-1-k];
       received_tail[k] = received[BITS-1-k];
@@ -110,8 +109,8 @@ module stg_prbs
   end
 
   assign mismatch = expected ^ received;
-  assign checked  = enable && bits_blk.valid && sync_q;
-  assign acquire  = enable && bits_blk.valid && !sync_q && previous_valid_q && !(|mismatch);
+  assign checked  = enable && bits_valid && sync_q;
+  assign acquire  = enable && bits_valid && !sync_q && previous_valid_q && !(|mismatch);
 
   // The generator runs on in sync over invalid blocks, because the line does not stop
   always_ff @(posedge clk_dsp) begin
@@ -123,7 +122,7 @@ module stg_prbs
     end else begin
       generator_q      <= expected_tail;
       previous_q       <= received_tail;
-      previous_valid_q <= bits_blk.valid;
+      previous_valid_q <= bits_valid;
       if (!enable || loss) begin
         sync_q <= 1'b0;
       end else if (acquire) begin
