@@ -71,6 +71,12 @@ $(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_
 $(eval $(call vbuild,adapt_conv_sr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=1,-f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
 $(eval $(call vbuild,adapt_conv_lr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=0,-f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
 
+# MONITORS
+MON_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/common/stg_ram_1r1w.sv $(wildcard rtl/mon/*.sv) \
+	rtl/sva/stg_snr_chk.sv rtl/sva/stg_hist_chk.sv rtl/sva/stg_prbs_chk.sv dv/unit/mon/stg_monitor_tb.sv
+$(eval $(call vbuild,mon32,stg_monitor_tb,-GLANES=32,$(MON_SOURCES)))
+$(eval $(call vbuild,mon160,stg_monitor_tb,-GLANES=160,$(MON_SOURCES)))
+
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
 TOP_LR := -f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f

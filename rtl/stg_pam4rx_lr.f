@@ -48,5 +48,10 @@ rtl/adapt/stg_adapt.sv
 rtl/adapt/stg_adapt_corr.sv
 rtl/adapt/stg_adapt_window.sv
 rtl/decode/stg_decode.sv
+rtl/mon/stg_snr.sv
+rtl/mon/stg_hist.sv
+rtl/mon/stg_prbs.sv
+rtl/mon/stg_monitor.sv
+rtl/seq/stg_seq.sv
 rtl/top/stg_pam4rx_core.sv
 rtl/top/stg_pam4rx_lr.sv

@@ -59,6 +59,10 @@ module stg_pam4rx_core
       .WIDTH(SYM_W + 1)
   ) mlse_blk ();
   stg_dec_if #(.LANES(LANES)) slc_dec ();
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(SYM_W)
+  ) bits_blk ();
 
   logic                                    in_tag;  // testbench observation point
   logic                                    flip;  // testbench observation point
@@ -81,6 +85,22 @@ module stg_pam4rx_core
   logic        [          15:0]            flip_count;
   logic        [    CTLE_W-1:0]            work_ctle_code;
   logic                                    work_faid_en;
+
+  logic        [PRBS_ERR_W-1:0]            prbs_errors;
+  logic        [PRBS_ERR_W-1:0]            prbs_bits_hi;
+  logic                                    prbs_sync;
+  logic        [ SNR_SUM_W-1:0]            snr_signal;
+  logic        [ SNR_SUM_W-1:0]            snr_error;
+  logic                                    prbs_event;
+  logic                                    hist_full_event;
+
+  logic                                    agc_run;
+  logic                                    adapt_run;
+  logic                                    cdr_hold;
+  seq_state_e                              seq_state;
+  logic                                    bringup_done;
+  logic                                    bringup_fail;
+  logic        [ BRINGUP_W-1:0]            bringup_cycles;
 
   // CONFIGURATION PLANE
   stg_apb_regs #(
@@ -122,23 +142,25 @@ module stg_pam4rx_core
       .hist_rd_data (hist_rd_data)
   );
 
-  // Sequencer in idle: grant at once, no commits of its own
-  assign seq.sw_grant    = 1'b1;
-  assign seq.sw_abort    = 1'b0;
-  assign seq.seq_req     = 1'b0;
-  assign seq.seq_mask    = '0;
-  assign seq.seq_gear    = '0;
-  assign seq.seq_mlse_en = 1'b0;
-
-  // No histogram RAM yet: every read returns zero
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      hist_rd_valid <= 1'b0;
-    end else begin
-      hist_rd_valid <= hist_rd_req;
-    end
-  end
-  assign hist_rd_data = '0;
+  // BRING-UP SEQUENCER
+  stg_seq #(
+      .VARIANT(VARIANT)
+  ) u_seq (
+      .clk_dsp       (clk_dsp),
+      .rst_dsp_n     (rst_dsp_n),
+      .sets          (sets.stage),
+      .seq           (seq.seq),
+      .start         (cmd_pulse[CMD_START]),
+      .signal_detect (signal_detect),
+      .lock          (lock),
+      .agc_run       (agc_run),
+      .adapt_run     (adapt_run),
+      .cdr_hold      (cdr_hold),
+      .state         (seq_state),
+      .bringup_done  (bringup_done),
+      .bringup_fail  (bringup_fail),
+      .bringup_cycles(bringup_cycles)
+  );
 
   // INPUT REGISTER
   always_ff @(posedge clk_dsp) begin
@@ -155,14 +177,6 @@ module stg_pam4rx_core
     end
   end
   assign in_tag = in_blk.tag;
-
-  // SEQUENCER CONTROLS
-  // The sequencer will drive these; until it exists the loops run freely
-  logic agc_run;
-  logic cdr_hold;
-
-  assign agc_run  = 1'b1;
-  assign cdr_hold = 1'b0;
 
   // DATAPATH
   stg_trim #(
@@ -217,11 +231,6 @@ module stg_pam4rx_core
   );
 
   // ADAPTATION
-  // adapt_run stays high until the bring-up sequencer drives it
-  logic adapt_run;
-
-  assign adapt_run = 1'b1;
-
   stg_adapt #(
       .LANES  (LANES),
       .VARIANT(VARIANT)
@@ -261,16 +270,41 @@ module stg_pam4rx_core
       .slc_dec       (slc_dec.dst),
       .mlse_blk      (mlse_blk.dst),
       .sets          (sets.stage),
+      .bits_blk      (bits_blk.src),
       .rx_data       (rx_data),
       .rx_valid      (rx_valid),
       .rx_reliability(rx_reliability)
   );
 
-  // Commands, slips and the histogram address have no consumer until the sequencer and monitors exist
+  // MONITORS
+  stg_monitor #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_monitor (
+      .clk_dsp        (clk_dsp),
+      .rst_dsp_n      (rst_dsp_n),
+      .ffe_blk        (ffe_blk.dst),
+      .in_slice       (in_slice),
+      .slc_dec        (slc_dec.dst),
+      .bits_blk       (bits_blk.dst),
+      .sets           (sets.stage),
+      .cmd_pulse      (cmd_pulse),
+      .hist_rd_req    (hist_rd_req),
+      .hist_rd_addr   (hist_rd_addr),
+      .hist_rd_valid  (hist_rd_valid),
+      .hist_rd_data   (hist_rd_data),
+      .prbs_errors    (prbs_errors),
+      .prbs_bits_hi   (prbs_bits_hi),
+      .prbs_sync      (prbs_sync),
+      .snr_signal     (snr_signal),
+      .snr_error      (snr_error),
+      .prbs_event     (prbs_event),
+      .hist_full_event(hist_full_event)
+  );
+
+  // Slips are counted inside the clock recovery and only observed by testbenches here
   logic unused_inputs;
-  assign unused_inputs = ^{
-    cmd_pulse, slip_late, slip_early, hist_rd_addr, in_tag, seq.sw_pending, seq.seq_done, seq.flip
-  };
+  assign unused_inputs = ^{slip_late, slip_early, in_tag, seq.sw_pending, seq.flip};
 
   // ANALOG CONTROL
   assign work_ctle_code = sets.work_tag ? sets.set1.ctrl.ctle_code : sets.set0.ctrl.ctle_code;
@@ -302,6 +336,13 @@ module stg_pam4rx_core
     event_pulse[EV_LOS-1] = signal_detect_q & ~signal_detect;
     event_pulse[EV_LOL-1] = lock_q & ~lock;
 
+    event_pulse[EV_BRINGUP_DONE-1] = bringup_done;
+    event_pulse[EV_BRINGUP_FAIL-1] = bringup_fail;
+
+    // Monitor events
+    event_pulse[EV_PRBS-1]      = prbs_event;
+    event_pulse[EV_HIST_FULL-1] = hist_full_event;
+
     status                = '0;
     status.pi_code        = pi_code;
     status.freq           = freq;
@@ -312,6 +353,15 @@ module stg_pam4rx_core
     status.work_tag       = sets.work_tag;
     status.flip_count     = flip_count;
     status.offset         = offset;
+    status.seq_state      = seq_state;
+    status.bringup_cycles = bringup_cycles;
+
+    // Monitor status
+    status.prbs_errors  = prbs_errors;
+    status.prbs_bits_hi = prbs_bits_hi;
+    status.prbs_sync    = prbs_sync;
+    status.snr_signal   = snr_signal;
+    status.snr_error    = snr_error;
   end
 
 endmodule
