@@ -33,15 +33,18 @@ rtl/trim/stg_trim_offset.sv
 rtl/trim/stg_trim_rotate.sv
 rtl/mlse/stg_mlse.sv
 rtl/mlse/stg_mlse_argmin4.sv
-rtl/mlse/stg_mlse_back.sv
+rtl/mlse/stg_mlse_backward.sv
 rtl/mlse/stg_mlse_branch.sv
-rtl/mlse/stg_mlse_front.sv
+rtl/mlse/stg_mlse_decide.sv
+rtl/mlse/stg_mlse_forward.sv
 rtl/mlse/stg_mlse_matvec.sv
+rtl/mlse/stg_mlse_metrics.sv
 rtl/mlse/stg_mlse_min4.sv
 rtl/mlse/stg_mlse_minplus.sv
 rtl/mlse/stg_mlse_path.sv
 rtl/mlse/stg_mlse_rank.sv
 rtl/mlse/stg_mlse_survivor.sv
+rtl/mlse/stg_mlse_tree.sv
 rtl/mlse/stg_mlse_vecmat.sv
 rtl/decode/stg_decode.sv
 rtl/top/stg_pam4rx_core.sv

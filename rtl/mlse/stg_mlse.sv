@@ -14,27 +14,28 @@ module stg_mlse
   localparam int unsigned STATES = 4;
   localparam int unsigned SUBS = LANES / SUB_BLOCK;
   localparam int unsigned CHUNKS = SUBS + 2;
-  localparam int unsigned PAIR_W = BM_W + 1;
-  localparam int unsigned QUAD_W = BM_W + 2;
+  localparam int unsigned HALF = SUB_BLOCK / 2;
+  localparam int unsigned WINDOW = LANES + 2 * SUB_BLOCK;
   localparam int unsigned OCTET_W = BM_W + 3;
-  localparam int unsigned DECIDE_STAGE = LAT_MLSE - 1;
+  localparam int unsigned CORE_W = BM_W + 5;
+  localparam int unsigned PRODUCT_W = LEVEL_W + FB_W;
+  localparam logic signed [PRODUCT_W-1:0] ROUND = PRODUCT_W'(1) <<< (FB_FRAC - 1);
+  localparam int unsigned DECIDE_STAGE = 9;  // forward and backward metrics complete
 
-  typedef logic [STATES-1:0][STATES-1:0][BM_W-1:0] metric_t;
-  typedef logic [STATES-1:0][STATES-1:0][PAIR_W-1:0] pair_t;
-  typedef logic [STATES-1:0][STATES-1:0][QUAD_W-1:0] quad_t;
+  typedef logic [SUB_BLOCK-1:0][STATES-1:0][STATES-1:0][BM_W-1:0] chunk_metric_t;
   typedef logic [STATES-1:0][STATES-1:0][OCTET_W-1:0] octet_t;
+  typedef logic [SUB_BLOCK-1:0][STATES-1:0][CORE_W-1:0] core_vector_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
 
   level_t [STATES-1:0] level;
   fb_t feedback;
   logic [7:0] relative_threshold;
-  y_t [LANES-1:0] sample;
-  metric_t [SUBS-1:0][SUB_BLOCK-1:0] core_metric;
-  pair_t [SUBS-1:0][SUB_BLOCK/2-1:0] core_pair;
-  quad_t [SUBS-1:0][SUB_BLOCK/4-1:0] core_quad;
-  quad_t [SUBS-1:0][1:0] core_triple;
-  octet_t [CHUNKS-1:0][1:0] octet;
-  sym_t [SUBS-1:0][SUB_BLOCK-1:0] decision;
-  logic [SUBS-1:0][SUB_BLOCK-1:0] flag;
+  product_t [STATES-1:0] echo;  // rounded h * L[s] before the shift
+  ref_t [STATES-1:0][STATES-1:0] refs;
+  ref_t [STATES-1:0][STATES-1:0] refs_1;
+  y_t [LANES-1:0] sample_1;
+  y_t [SUB_BLOCK-1:0] tail_1;  // end of block b - 1
+  y_t [WINDOW-1:0] window;  // symbols of every window, oldest first
 
   // Block control: valid[n] and tag[n] belong to the block in stage n
   logic previous_valid_1;  // FFE block b - 1
@@ -46,7 +47,6 @@ module stg_mlse
   assign level = in_blk.tag ? sets.set1.coef.level : sets.set0.coef.level;
   assign feedback = in_blk.tag ? sets.set1.coef.feedback : sets.set0.coef.feedback;
   assign relative_threshold = in_blk.tag ? sets.set1.coef.mlse_rel_thr : sets.set0.coef.mlse_rel_thr;
-  assign sample = in_blk.data;
 
   // BLOCK CONTROL
   // Block b is in stage 1 while block b + 1 is at the input, so the window valid is formed on
@@ -77,46 +77,109 @@ module stg_mlse
     end
   end
 
-  // BRANCH METRICS AND PRODUCTS
-  stg_mlse_front #(
-      .LANES  (LANES),
-      .STATES (STATES),
-      .PAIR_W (PAIR_W),
-      .QUAD_W (QUAD_W),
-      .OCTET_W(OCTET_W)
-  ) u_front (
-      .clk_dsp    (clk_dsp),
-      .sample     (sample),
-      .level      (level),
-      .feedback   (feedback),
-      .core_metric(core_metric),
-      .core_pair  (core_pair),
-      .core_quad  (core_quad),
-      .core_triple(core_triple),
-      .octet      (octet)
-  );
+  // REFERENCES AND WINDOW
+  always_comb begin
+    for (int s = 0; s < STATES; s++) begin
+      echo[s] = PRODUCT_W'(feedback) * PRODUCT_W'(level[s]) + ROUND;
+      for (int t = 0; t < STATES; t++) begin
+        refs[s][t] = REF_W'(level[t]) + REF_W'(echo[s] >>> FB_FRAC);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    refs_1   <= refs;
+    sample_1 <= in_blk.data;
+    tail_1   <= sample_1[LANES-1-:SUB_BLOCK];
+  end
+
+  // The lookahead symbols come straight from the input, with the references of block b.
+  assign window = {in_blk.data[SUB_BLOCK-1:0], sample_1, tail_1};
+
+  // BRANCH METRICS AND PRODUCTS PER CHUNK
+  // Chunk c is the warm-up of sub-block c, the core of sub-block c - 1 and the lookahead of
+  // sub-block c - 2. Half 0 of a chunk gives its column minimum, half 1 its row minimum.
+  chunk_metric_t [CHUNKS-1:0] metric;  // stage 2
+  octet_t [CHUNKS-1:0][1:0] octet;  // stage 4
+  logic [CHUNKS-1:0][1:0][STATES-1:0][OCTET_W-1:0] edge_vector;  // stage 4
+
+  for (genvar c = 0; c < CHUNKS; c++) begin : g_chunk
+    stg_mlse_metrics #(
+        .STATES(STATES)
+    ) u_metrics (
+        .clk_dsp(clk_dsp),
+        .sample (window[c*SUB_BLOCK+:SUB_BLOCK]),
+        .refs   (refs_1),
+        .metric (metric[c])
+    );
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      stg_mlse_tree #(
+          .STATES    (STATES),
+          .FIRST_HALF(h == 0)
+      ) u_tree (
+          .clk_dsp    (clk_dsp),
+          .metric     (metric[c][h*HALF+:HALF]),
+          .octet      (octet[c][h]),
+          .edge_vector(edge_vector[c][h])
+      );
+    end
+  end
 
   // SUB-BLOCKS
+  sym_t [SUBS-1:0][SUB_BLOCK-1:0] decision;
+  logic [SUBS-1:0][SUB_BLOCK-1:0] flag;
+
   for (genvar j = 0; j < SUBS; j++) begin : g_sub
-    stg_mlse_back #(
-        .STATES (STATES),
-        .PAIR_W (PAIR_W),
-        .QUAD_W (QUAD_W),
-        .OCTET_W(OCTET_W)
-    ) u_back (
+    core_vector_t forward;
+    core_vector_t backward;
+    sym_t [SUB_BLOCK-1:1][STATES-1:0] step;
+
+    stg_mlse_forward #(
+        .STATES(STATES)
+    ) u_forward (
         .clk_dsp    (clk_dsp),
-        .metric     (core_metric[j]),
-        .pair       (core_pair[j]),
-        .quad       (core_quad[j]),
-        .triple     (core_triple[j]),
-        .octet      (octet[j+1]),
-        .warm_octet (octet[j]),
-        .ahead_octet(octet[j+2]),
-        .threshold  (threshold[DECIDE_STAGE]),
-        .decision   (decision[j]),
-        .flag       (flag[j])
+        .metric     (metric[j+1]),
+        .core_octet (octet[j+1][0]),
+        .warm_octet (octet[j][1]),
+        .warm_vector(edge_vector[j][0]),
+        .forward    (forward)
+    );
+
+    stg_mlse_backward #(
+        .STATES(STATES)
+    ) u_backward (
+        .clk_dsp     (clk_dsp),
+        .metric      (metric[j+1]),
+        .core_octet  (octet[j+1][1]),
+        .ahead_octet (octet[j+2][0]),
+        .ahead_vector(edge_vector[j+2][1]),
+        .backward    (backward),
+        .step        (step)
+    );
+
+    stg_mlse_decide #(
+        .STATES (STATES),
+        .LATENCY(LAT_MLSE - DECIDE_STAGE)
+    ) u_decide (
+        .clk_dsp  (clk_dsp),
+        .forward  (forward),
+        .backward (backward),
+        .step     (step),
+        .threshold(threshold[DECIDE_STAGE]),
+        .decision (decision[j]),
+        .flag     (flag[j])
     );
   end
+
+  // Chunk 0 is only a warm-up and the last chunk only a lookahead
+  octet_t unused_first_octet;
+  octet_t unused_last_octet;
+  logic [1:0][STATES-1:0][OCTET_W-1:0] unused_end_vectors;
+
+  assign unused_first_octet = octet[0][0];
+  assign unused_last_octet  = octet[CHUNKS-1][1];
+  assign unused_end_vectors = {edge_vector[0][1], edge_vector[CHUNKS-1][0]};
 
   // OUTPUT
   always_comb begin

@@ -2,7 +2,8 @@
 module stg_mlse_chk
   import stg_pkg::*;
 #(
-    parameter int unsigned LANES = 160
+    parameter int unsigned LANES = 160,
+    parameter int unsigned DECIDE_STAGE = 9  // stage of the scores and survivor maps
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
@@ -17,6 +18,7 @@ module stg_mlse_chk
   localparam int unsigned STATES = 4;
   localparam int unsigned SUBS = LANES / SUB_BLOCK;
   localparam int unsigned DEPTH = LAT_MLSE + 1;  // block b - 1 entered one cycle before b
+  localparam int unsigned DELAY = LAT_MLSE - DECIDE_STAGE;  // decision stage to the output
 
   // INPUT HISTORY
   logic [DEPTH:1] valid_history;
@@ -56,15 +58,17 @@ module stg_mlse_chk
 
   // PER SUB-BLOCK
   for (genvar j = 0; j < SUBS; j++) begin : g_sub_check
-    logic [SUB_BLOCK-1:0][STATES-1:0][PM_W-1:0] score;  // S of the core, stage 10
+    logic [SUB_BLOCK-1:0][STATES-1:0][PM_W-1:0] score;  // S of the core
     logic [SUB_BLOCK-1:0] tie;  // two S values share the minimum
     logic [SUB_BLOCK-1:0][PM_W-1:0] spread;  // second smallest minus smallest S
     logic first_is_argmin;  // the first decision is the lowest index of the smallest S_c0
     logic [SUB_BLOCK-1:0] follows_map;  // decision k is the survivor of decision k - 1
+    sym_t first;
     sym_t [SUB_BLOCK-1:0] decided;
     logic [SUB_BLOCK-1:0] flagged;
 
-    assign score = g_sub[j].u_back.score;
+    assign score = g_sub[j].u_decide.score;
+    assign first = g_sub[j].u_decide.first;
 
     always_comb begin
       for (int k = 0; k < SUB_BLOCK; k++) begin
@@ -104,39 +108,37 @@ module stg_mlse_chk
       end
     end
 
-    // Values one and two cycles back, lined up with the decision and output stages
-    logic [STATES-1:0][PM_W-1:0] first_score_11;
-    logic [SUB_BLOCK-1:0][PM_W-1:0] spread_11;
-    logic [SUB_BLOCK-1:0][PM_W-1:0] spread_12;
-    logic [7:0] threshold_12;
-    sym_t first_12;
-    sym_t [SUB_BLOCK-1:1][STATES-1:0] step_12;
-
-    always_ff @(posedge clk_dsp) begin
-      first_score_11 <= score[0];
-      spread_11 <= spread;
-      spread_12 <= spread_11;
-      threshold_12 <= threshold;
-      first_12 <= g_sub[j].u_back.first_11;
-      step_12 <= g_sub[j].u_back.step;
-    end
-
     always_comb begin
-      sym_t first;
-      first = g_sub[j].u_back.first_11;
       first_is_argmin = 1'b1;
       for (int t = 0; t < STATES; t++) begin
-        if (first_score_11[t] < first_score_11[first]) first_is_argmin = 1'b0;
-        if ((first_score_11[t] == first_score_11[first]) && (t < int'(first))) begin
-          first_is_argmin = 1'b0;
-        end
+        if (score[0][t] < score[0][first]) first_is_argmin = 1'b0;
+        if ((score[0][t] == score[0][first]) && (t < int'(first))) first_is_argmin = 1'b0;
+      end
+    end
+
+    // Values of the decision stage lined up with the output
+    logic [SUB_BLOCK-1:0][PM_W-1:0] spread_line[DELAY];
+    logic [7:0] threshold_line[DELAY];
+    sym_t first_line[DELAY];
+    sym_t [SUB_BLOCK-1:1][STATES-1:0] step_line[DELAY];
+
+    always_ff @(posedge clk_dsp) begin
+      spread_line[0] <= spread;
+      threshold_line[0] <= threshold;
+      first_line[0] <= first;
+      step_line[0] <= g_sub[j].u_decide.step;
+      for (int n = 1; n < DELAY; n++) begin
+        spread_line[n] <= spread_line[n-1];
+        threshold_line[n] <= threshold_line[n-1];
+        first_line[n] <= first_line[n-1];
+        step_line[n] <= step_line[n-1];
       end
     end
 
     always_comb begin
-      follows_map[0] = decided[0] == first_12;
+      follows_map[0] = decided[0] == first_line[DELAY-1];
       for (int k = 1; k < SUB_BLOCK; k++) begin
-        follows_map[k] = decided[k] == step_12[k][decided[k-1]];
+        follows_map[k] = decided[k] == step_line[DELAY-1][k][decided[k-1]];
       end
     end
 
@@ -150,24 +152,26 @@ module stg_mlse_chk
     for (genvar k = 0; k < SUB_BLOCK; k++) begin : g_symbol
       a_flag_rule :
       assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-        (settled > LAT_MLSE) |-> flagged[k] == (spread_12[k] < PM_W'(threshold_12)));
+        (settled > LAT_MLSE) |->
+          flagged[k] == (spread_line[DELAY-1][k] < PM_W'(threshold_line[DELAY-1])));
 
       a_tie_flag :
       assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-        (settled > LAT_MLSE) && tie[k] ##1 (threshold != 0) |=> flagged[k]);
+        (settled > LAT_MLSE) && tie[k] && (threshold != 0) |-> ##DELAY flagged[k]);
     end
   end
 
 endmodule
 
 bind stg_mlse stg_mlse_chk #(
-    .LANES(LANES)
+    .LANES(LANES),
+    .DECIDE_STAGE(DECIDE_STAGE)
 ) u_stg_mlse_chk (
     .clk_dsp(clk_dsp),
     .rst_dsp_n(rst_dsp_n),
     .in_valid(in_blk.valid),
     .in_tag(in_blk.tag),
-    .threshold(threshold[LAT_MLSE-1]),
+    .threshold(threshold[DECIDE_STAGE]),
     .out_valid(out_blk.valid),
     .out_tag(out_blk.tag),
     .out_data(out_blk.data)

@@ -561,6 +561,21 @@ module stg_mlse_tb;
     end
   endfunction
 
+  // A valid block on the first edge after every reset, with valid blocks held in reset
+  function automatic void test_reset_valid();
+    int y[];
+    y = new[LANES];
+    write_set(1'b1, channel_set(0, 127));
+    for (int round = 0; round < 40; round++) begin
+      repeat (1 + round % 3) begin
+        for (int lane = 0; lane < LANES; lane++) y[lane] = $signed(8'($urandom));
+        cycle(1'b1, 1'b1, 1'b1, y, NO_TIE);
+      end
+      repeat (3 + round % (2 * LATENCY)) stim_cycle(STIM_CHANNEL, 0, 1'b1);
+    end
+    drain(1'b1);
+  endfunction
+
   // Single and repeated reset cycles in the middle of traffic
   function automatic void test_reset();
     bit tag;
@@ -644,6 +659,7 @@ module stg_mlse_tb;
       "alternate": test_alternate();
       "thresholds": test_thresholds();
       "reset": test_reset();
+      "reset_valid": test_reset_valid();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     run_plan();
