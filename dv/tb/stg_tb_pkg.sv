@@ -225,6 +225,8 @@ package stg_tb_pkg;
     real    sj_amplitude;  // UI
     real    sj_frequency;  // cycles per symbol
     real    noise_rms;     // ADC codes
+    real    phase_offset;  // UI added to every sampling instant, a jump moves it
+    real    amplitude;     // line scale before the VGA, 0 switches the signal off
     longint sample_count;
 
     local stg_tx_model tx;
@@ -250,6 +252,8 @@ package stg_tb_pkg;
       sj_amplitude = 0.0;
       sj_frequency = 0.0;
       noise_rms = 0.0;
+      phase_offset = 0.0;
+      amplitude = 1.0;
       jitter_rng = new(seed ^ 64'h6a09_e667_f3bc_c908);
       noise_rng = new(seed ^ 64'hbb67_ae85_84ca_a73b);
 
@@ -339,16 +343,17 @@ package stg_tb_pkg;
       return sum;
     endfunction
 
-    // Receive sample n at n*(1 + ppm) + phase + jitter, after the VGA gain
+    // Receive sample n at n*(1 + ppm) + phase + offset + jitter, after the VGA gain
     function real next_sample(longint phase_codes, real gain);
       longint whole;
       real    fraction;
       real    value;
       whole = sample_count + drift_whole + (phase_codes >>> 7);
       fraction = drift_fraction + real'(phase_codes & (longint'(PI_STEPS) - 1)) / PI_STEPS;
+      fraction += phase_offset;
       if (rj_rms != 0.0) fraction += rj_rms * jitter_rng.gaussian();
       if (sj_amplitude != 0.0) fraction += sj_amplitude * $sin(2.0 * 3.141592653589793 * sj_phase);
-      value = gain * value_at(whole, fraction);
+      value = amplitude * gain * value_at(whole, fraction);
       if (noise_rms != 0.0) value += noise_rms * noise_rng.gaussian();
 
       // Drift and SJ phase advance as integer plus fraction so that long
