@@ -108,6 +108,7 @@ package stg_ref_pkg;
     logic [31:0] total;
     logic [VGA_W-1:0] vga_code;
     logic signal_detect;
+    logic [7:0] mean;  // of the last window
   } agc_state_t;
 
   function automatic agc_state_t agc_reset();
@@ -116,6 +117,7 @@ package stg_ref_pkg;
     state.total = '0;
     state.vga_code = VGA_W'(VGA_RESET);
     state.signal_detect = 1'b0;
+    state.mean = '0;
     return state;
   endfunction
 
@@ -128,7 +130,9 @@ package stg_ref_pkg;
   endfunction
 
   // One cycle of the window counter with the block at the trim output
-  function automatic agc_state_t agc_step(agc_state_t state, int measure, ctrl_grp_t ctrl);
+  // The gain moves only while agc_run is 1 on the cycle a window ends
+  function automatic agc_state_t agc_step(agc_state_t state, int measure, ctrl_grp_t ctrl,
+                                          bit run = 1'b1);
     agc_state_t next;
     longint total;
     longint mean;
@@ -147,9 +151,10 @@ package stg_ref_pkg;
     next.total = '0;
     mean = total >>> (int'(ctrl.agc_window) + AGC_MEAN_SHIFT);
     if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
+    next.mean = 8'(mean);
     high = int'(ctrl.agc_target) + int'(ctrl.agc_deadband);
     low  = int'(ctrl.agc_target) - int'(ctrl.agc_deadband);
-    if (ctrl.agc_en) begin
+    if (ctrl.agc_en && run) begin
       if (mean > high && state.vga_code != 0) next.vga_code = state.vga_code - 1;
       else if (mean < low && state.vga_code != VGA_W'(VGA_MAX)) next.vga_code = state.vga_code + 1;
     end
@@ -394,6 +399,12 @@ package stg_ref_pkg;
 
   // CLOCK RECOVERY
 
+  typedef enum logic [1:0] {
+    SIDE_NONE  = 2'd0,
+    SIDE_LATE  = 2'd1,
+    SIDE_EARLY = 2'd2
+  } side_e;
+
   function automatic int pd_sum(int sym[], int err[]);
     longint sum;
     sum = 0;
@@ -403,28 +414,114 @@ package stg_ref_pkg;
     return int'(sum);
   endfunction
 
+  // Closed count c: lanes 0 to 15 whose error magnitude exceeds eye_thr
+  function automatic int closed_count(int err[], int threshold);
+    int count;
+    count = 0;
+    for (int lane = 0; lane < EYE_LANES; lane++) begin
+      if (abs_value(err[lane]) > threshold) count++;
+    end
+    return count;
+  endfunction
+
   // sh(x, K) = floor(x * 2^(16 - K))
   function automatic longint loop_shift(longint value, int gain);
     if (gain <= LOOP_GAIN_ONE) return value <<< (LOOP_GAIN_ONE - gain);
     return value >>> (gain - LOOP_GAIN_ONE);
   endfunction
 
+  // The detector is negative when sampling late
+  function automatic side_e side_of(longint sum);
+    if (sum < 0) return SIDE_LATE;
+    if (sum > 0) return SIDE_EARLY;
+    return SIDE_NONE;
+  endfunction
+
   typedef struct packed {
     logic [THETA_W-1:0] theta;
     logic signed [FREQ_W-1:0] freq;
-    logic signed [PD_W-1:0] last_pd;  // previous valid pd_in
   } loop_state_t;
 
-  function automatic void slip_detect(input int last_pd, input int pd_in, input bit valid,
-                                      input int limit, output bit late, output bit early);
-    late  = valid && last_pd < -limit && pd_in > limit;
-    early = valid && last_pd > limit && pd_in < -limit;
+  // Eye state and the open-run classifier
+  typedef struct packed {
+    logic eye;
+    logic pending;
+    side_e exit_side;  // of the last open run
+    logic signed [PD_W+1:0] entry_sum;
+    logic [1:0] entry_count;
+    logic [1:0] length;  // of the current open run, up to CDR_SIDE_BLOCKS
+    logic [CDR_SIDE_BLOCKS-1:0][PD_W-1:0] tail;  // last pd_in of the run, newest first, signed
+  } run_state_t;
+
+  // One block taken in; late and early are the slips judged on it, before masking
+  function automatic run_state_t run_step(input run_state_t state, input int pd_in,
+                                          input int closed, input ctrl_grp_t ctrl,
+                                          output bit late, output bit early);
+    run_state_t next;
+    bit eye;
+    bit judge;
+    side_e entry;
+    longint exit_sum;
+    next  = state;
+    late  = 1'b0;
+    early = 1'b0;
+    judge = 1'b0;
+    if (closed < int'(ctrl.eye_open)) eye = 1'b1;
+    else if (closed > int'(ctrl.eye_closed)) eye = 1'b0;
+    else eye = state.eye;
+    next.eye = eye;
+
+    case ({
+      state.eye, eye
+    })
+      2'b01: begin
+        next.entry_sum = pd_in;
+        next.entry_count = 2'd1;
+        next.pending = state.exit_side != SIDE_NONE;
+        next.length = 2'd1;
+        next.tail[0] = PD_W'(pd_in);
+      end
+      2'b11: begin
+        if (int'(state.entry_count) < CDR_SIDE_BLOCKS) begin
+          next.entry_sum = state.entry_sum + pd_in;
+          next.entry_count = state.entry_count + 1;
+          if (state.pending && int'(next.entry_count) == CDR_SIDE_BLOCKS) begin
+            judge = 1'b1;
+            next.pending = 1'b0;
+          end
+        end
+        for (int block = CDR_SIDE_BLOCKS - 1; block > 0; block--) begin
+          next.tail[block] = state.tail[block-1];
+        end
+        next.tail[0] = PD_W'(pd_in);
+        if (int'(state.length) < CDR_SIDE_BLOCKS) next.length = state.length + 1;
+      end
+      2'b10: begin
+        if (state.pending) begin
+          judge = 1'b1;
+          next.pending = 1'b0;
+        end
+        exit_sum = 0;
+        for (int block = 0; block < int'(state.length); block++) begin
+          exit_sum += longint'($signed(state.tail[block]));
+        end
+        next.exit_side = side_of(exit_sum);
+      end
+      default: ;
+    endcase
+
+    if (judge) begin
+      entry = side_of(longint'(next.entry_sum));
+      late  = state.exit_side == SIDE_LATE && entry == SIDE_EARLY;
+      early = state.exit_side == SIDE_EARLY && entry == SIDE_LATE;
+    end
+    return next;
   endfunction
 
-  // One loop filter update with pd_in of one detector block
+  // One loop filter update; ramp is r, late and early the unmasked slips of the block
   function automatic loop_state_t loop_step(input loop_state_t state, input int pd_in,
-                                            input bit valid, input set_t set, output bit late,
-                                            output bit early);
+                                            input longint ramp, input bit late, input bit early,
+                                            input set_t set);
     loop_state_t next;
     longint theta;
     longint freq;
@@ -432,9 +529,7 @@ package stg_ref_pkg;
     longint integral;
     longint aid;
     longint limit;
-    next = state;
-    slip_detect(int'(state.last_pd), pd_in, valid, 2000, late, early);
-    if (valid) next.last_pd = PD_W'(pd_in);
+    next  = state;
     theta = longint'(state.theta);
     freq  = longint'(state.freq);
 
@@ -449,7 +544,7 @@ package stg_ref_pkg;
     end
 
     limit = longint'(set.gear.pmax) <<< PMAX_SHIFT;
-    proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)), -limit, limit);
+    proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)) + ramp, -limit, limit);
     integral = loop_shift(pd_in, int'(set.gear.ki));
     aid = 0;
     if (set.gear.faid_en) begin
@@ -461,48 +556,75 @@ package stg_ref_pkg;
     return next;
   endfunction
 
+  // Totals of one finished lock window and the set of its last block
+  typedef struct packed {
+    logic signed [47:0] pd_total;
+    logic [23:0] closed_total;
+    logic [7:0] slips;
+    logic tag;
+  } lock_window_t;
+
   typedef struct packed {
     logic [15:0] count;
     logic signed [47:0] pd_total;
+    logic [23:0] closed_total;
     logic [7:0] slips;
-    logic signed [FREQ_W-1:0] freq_start;
+    logic signed [FREQ_W-1:0] freq_judged;  // f on the previous judging cycle
     logic [2:0] good_run;
     logic lock;
   } lock_state_t;
 
-  // One cycle of the lock window; freq is the loop frequency before this cycle's update
-  function automatic lock_state_t lock_step(lock_state_t state, int pd_in, bit slip, int freq,
-                                            ctrl_grp_t ctrl);
+  // One block taken in; done is set on the last block of a window
+  function automatic lock_state_t lock_accumulate(input lock_state_t state, input int pd_in,
+                                                  input int closed, input bit slip,
+                                                  input ctrl_grp_t ctrl,
+                                                  output lock_window_t window, output bit done);
     lock_state_t next;
-    longint total;
-    longint mean;
-    longint drift;
     int slips;
-    int start;
+    next = state;
+    window.pd_total = 48'(longint'(state.pd_total) + pd_in);
+    window.closed_total = state.closed_total + 24'(closed);
+    slips = int'(state.slips) + int'(slip);
+    window.slips = 8'((slips > SLIPS_MAX) ? SLIPS_MAX : slips);
+    window.tag = 1'b0;
+    done = longint'(state.count) >= (longint'(1) <<< ctrl.lock_window) - 1;
+    if (done) begin
+      next.count = '0;
+      next.pd_total = '0;
+      next.closed_total = '0;
+      next.slips = '0;
+    end else begin
+      next.count = state.count + 1;
+      next.pd_total = window.pd_total;
+      next.closed_total = window.closed_total;
+      next.slips = window.slips;
+    end
+    return next;
+  endfunction
+
+  // Mean closed lanes of a window in 1/16 lane
+  function automatic longint window_closed(lock_window_t window, ctrl_grp_t ctrl);
+    return (longint'(window.closed_total) <<< 4) >>> ctrl.lock_window;
+  endfunction
+
+  // Judging cycle of a window; freq is f on that cycle
+  function automatic lock_state_t lock_judge(input lock_state_t state, input lock_window_t window,
+                                             input int freq, input ctrl_grp_t ctrl);
+    lock_state_t next;
+    longint mean;
+    longint closed;
+    longint drift;
     bit good;
     bit bad;
-    next  = state;
-    start = (state.count == 0) ? freq : int'(state.freq_start);
-    total = longint'(state.pd_total) + pd_in;
-    slips = int'(state.slips) + int'(slip);
-    if (slips > SLIPS_MAX) slips = SLIPS_MAX;
-    if (longint'(state.count) < (longint'(1) <<< ctrl.lock_window) - 1) begin
-      next.count = state.count + 1;
-      next.pd_total = 48'(total);
-      next.slips = 8'(slips);
-      next.freq_start = FREQ_W'(start);
-      return next;
-    end
-
-    // End of window
-    mean = abs_value(total) >>> ctrl.lock_window;
-    drift = abs_value(longint'(freq) - start);
-    good = slips == 0 && mean <= longint'(ctrl.lock_pd_thr) && drift <= longint'(ctrl.lock_f_thr);
-    bad = slips >= int'(ctrl.lol_slips) || mean > longint'(ctrl.lol_pd_thr) ||
-        drift > longint'(ctrl.lol_f_thr);
-    next.count = '0;
-    next.pd_total = '0;
-    next.slips = '0;
+    next = state;
+    mean = abs_value(longint'(window.pd_total)) >>> ctrl.lock_window;
+    closed = window_closed(window, ctrl);
+    drift = abs_value(longint'(freq) - longint'(state.freq_judged));
+    good = window.slips == 0 && closed <= longint'(ctrl.lock_eye_thr) &&
+        mean <= longint'(ctrl.lock_pd_thr) && drift <= longint'(ctrl.lock_f_thr);
+    bad = int'(window.slips) >= int'(ctrl.lol_slips) || closed > longint'(ctrl.lock_eye_thr) ||
+        mean > longint'(ctrl.lol_pd_thr) || drift > longint'(ctrl.lol_f_thr);
+    next.freq_judged = FREQ_W'(freq);
     if (bad) begin
       next.lock = 1'b0;
       next.good_run = '0;
@@ -513,6 +635,41 @@ package stg_ref_pkg;
       next.good_run = '0;
     end
     return next;
+  endfunction
+
+  // A window with the eye closed on average and no slip calls for an escape ramp
+  function automatic bit escape_wanted(lock_window_t window, set_t set);
+    return set.gear.faid_en && !set.ctrl.cdr_manual && set.ctrl.esc_step != 0 &&
+        window.slips == 0 && window_closed(window, set.ctrl) > longint'(set.ctrl.lock_eye_thr);
+  endfunction
+
+  typedef struct packed {
+    logic on;
+    logic tag;
+    logic [7:0] applied;  // blocks the ramp has applied to, saturating
+    logic [5:0] mask;  // cycles of slip masking left after a ramp
+  } ramp_state_t;
+
+  // One block at the loop filter input; eye is E after the block. Returns r.
+  function automatic longint ramp_step(input ramp_state_t state, input bit tag, input set_t set,
+                                       input bit taken, input bit eye,
+                                       output ramp_state_t next);
+    bit stop;
+    next = state;
+    if (!state.on) begin
+      if (state.mask != 0) next.mask = state.mask - 1;
+      return 0;
+    end
+    stop = tag != state.tag || set.ctrl.cdr_manual || !set.gear.faid_en ||
+        (taken && eye && int'(state.applied) >= CDR_ESCAPE_DELAY);
+    if (stop) begin
+      next.on = 1'b0;
+      next.mask = 6'(CDR_ESCAPE_DELAY);
+      return 0;
+    end
+    if (!taken) return 0;
+    if (state.applied != '1) next.applied = state.applied + 1;
+    return longint'(set.ctrl.esc_step) <<< PMAX_SHIFT;
   endfunction
 
   // REGISTER WORDS
@@ -840,6 +997,27 @@ package stg_ref_pkg;
 
   // TOP-LEVEL MODEL
 
+  localparam int STATUS_HISTORY = 1024;  // edges of status kept for snapshot checks
+  localparam int JUDGED_HISTORY = 256;  // lock windows kept for the tests
+
+  // One judged lock window
+  typedef struct {
+    longint judged_edge;
+    int slips;
+    longint closed;
+    longint mean;
+    bit lock;
+  } lock_report_t;
+
+  // Loop and AGC state after one edge, as a snapshot would capture it
+  typedef struct packed {
+    logic [PI_W-1:0] pi_code;
+    logic signed [FREQ_W-1:0] freq;
+    logic lock;
+    logic [VGA_W-1:0] vga_code;
+    logic signal_detect;
+  } snap_state_t;
+
   // One block on its way through the model pipeline
   class stg_ref_block;
     bit tag;
@@ -906,6 +1084,11 @@ package stg_ref_pkg;
     agc_state_t agc;
     loop_state_t loop;
     lock_state_t lock;
+    run_state_t run;
+    ramp_state_t ramp;
+    bit judge_due[2];  // a window ended one or two edges ago
+    lock_window_t judge_window[2];
+    set_t judge_set[2];
     longint last_tag_block[2];
     bit strict_epoch;
 
@@ -929,9 +1112,27 @@ package stg_ref_pkg;
     int slip_count;
     string errors[$];
 
+    // Inputs the sequencer will drive, as seen on the cycle they are used
+    bit cdr_hold;
+    bit agc_run;
+
+    // Clock-recovery events since the DSP reset
+    longint slips_late;
+    longint slips_early;
+    longint slips_masked;
+    longint ramps;
+    longint lock_rises;
+    longint lock_falls;
+    longint last_slip_index;
+    longint last_lock_change;
+    snap_state_t status[longint];  // state after each edge, for the snapshot
+    lock_report_t judged[$];
+
     function new();
       idle = new(LANES);
       strict_epoch = 1'b1;
+      cdr_hold = 1'b0;
+      agc_run = 1'b1;
       apb_reset();
       dsp_reset();
     endfunction
@@ -949,6 +1150,20 @@ package stg_ref_pkg;
       agc = agc_reset();
       loop = '0;
       lock = '0;
+      run = '0;
+      ramp = '0;
+      judge_due = '{1'b0, 1'b0};
+      slip_count = 0;
+      slips_late = 0;
+      slips_early = 0;
+      slips_masked = 0;
+      ramps = 0;
+      lock_rises = 0;
+      lock_falls = 0;
+      last_slip_index = -1;
+      last_lock_change = -1;
+      status.delete();
+      judged.delete();
       last_tag_block[0] = -longint'(HISTORY);
       last_tag_block[1] = -longint'(HISTORY);
       pending = 1'b0;
@@ -1094,7 +1309,7 @@ package stg_ref_pkg;
     function void stage_agc(longint number);
       stg_ref_block block;
       block = get(number);
-      agc   = agc_step(agc, agc_measure(block.trimmed, block.valid), set_of(block).ctrl);
+      agc = agc_step(agc, agc_measure(block.trimmed, block.valid), set_of(block).ctrl, agc_run);
     endfunction
 
     function void stage_ffe(longint number);
@@ -1169,19 +1384,87 @@ package stg_ref_pkg;
                    VARIANT == VARIANT_LR, block.out_bits, block.out_rel);
     endfunction
 
+    // Loop filter, eye runs, escape ramp and lock detector for the block at the loop filter
+    // input. The lock window is judged two edges after its last block.
     function void stage_loop(longint number);
       stg_ref_block block;
       set_t set;
+      ramp_state_t ramp_next;
+      lock_window_t window;
+      bit taken;
+      bit masked;
       bit late;
       bit early;
+      bit done;
+      bit was_locked;
+      int pd_in;
+      int closed;
       int freq;
+      longint ramp_value;
       block = get(number);
       set = set_of(block);
       freq = int'(loop.freq);
       exp_pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
-      loop = loop_step(loop, block.pd_in, block.slicer_valid, set, late, early);
-      if (late || early) slip_count++;
-      lock = lock_step(lock, block.pd_in, late || early, freq, set.ctrl);
+      taken = block.slicer_valid && !cdr_hold;
+      pd_in = taken ? block.pd_in : 0;
+      closed = closed_count(block.slicer_err, int'(set.ctrl.eye_thr));
+      late = 1'b0;
+      early = 1'b0;
+      if (taken) run = run_step(run, pd_in, closed, set.ctrl, late, early);
+
+      // Slips are masked during a ramp and for CDR_ESCAPE_DELAY cycles after it
+      masked = ramp.on || ramp.mask != 0;
+      ramp_value = ramp_step(ramp, block.tag, set, taken, run.eye, ramp_next);
+      if (masked && (late || early)) begin
+        slips_masked++;
+        late  = 1'b0;
+        early = 1'b0;
+      end
+      if (late) slips_late++;
+      if (early) slips_early++;
+      if (late || early) begin
+        slip_count++;
+        last_slip_index = number;
+      end
+
+      // A block the ramp applies to reaches the loop filter as 0
+      loop = loop_step(loop, (ramp_value != 0) ? 0 : pd_in, ramp_value, late, early, set);
+
+      // Judging cycle, with f after the edge before
+      was_locked = lock.lock;
+      if (judge_due[1]) begin
+        lock_report_t report;
+        lock = lock_judge(lock, judge_window[1], freq, judge_set[1].ctrl);
+        report.judged_edge = index;
+        report.slips = int'(judge_window[1].slips);
+        report.closed = window_closed(judge_window[1], judge_set[1].ctrl);
+        report.mean = abs_value(longint'(judge_window[1].pd_total)) >>> judge_set[1].ctrl.lock_window;
+        report.lock = lock.lock;
+        judged.push_back(report);
+        if (judged.size() > JUDGED_HISTORY) void'(judged.pop_front());
+        if (!ramp.on && escape_wanted(judge_window[1], judge_set[1])) begin
+          ramp_next.on = 1'b1;
+          ramp_next.tag = judge_window[1].tag;
+          ramp_next.applied = '0;
+          ramps++;
+        end
+      end
+      ramp = ramp_next;
+      if (lock.lock && !was_locked) lock_rises++;
+      if (!lock.lock && was_locked) lock_falls++;
+      if (lock.lock != was_locked) last_lock_change = index;
+
+      judge_due[1] = judge_due[0];
+      judge_window[1] = judge_window[0];
+      judge_set[1] = judge_set[0];
+      judge_due[0] = 1'b0;
+      if (taken) begin
+        lock = lock_accumulate(lock, pd_in, closed, late || early, set.ctrl, window, done);
+        window.tag = block.tag;
+        judge_due[0] = done;
+        judge_window[0] = window;
+        judge_set[0] = set;
+      end
     endfunction
 
     function void stage_output(longint number);
@@ -1238,6 +1521,8 @@ package stg_ref_pkg;
       exp_vga_code = agc.vga_code;
       exp_signal_detect = agc.signal_detect;
       exp_lock = lock.lock;
+      status[index] = '{exp_pi_code, loop.freq, lock.lock, agc.vga_code, agc.signal_detect};
+      if (status.exists(index - STATUS_HISTORY)) status.delete(index - STATUS_HISTORY);
 
       // Drop history nothing reads any more
       if (blocks.exists(number - HISTORY)) blocks.delete(number - HISTORY);
@@ -1245,6 +1530,28 @@ package stg_ref_pkg;
     endfunction
 
     // COMPARISON
+
+    // Latest edge among the last span whose state a snapshot shows, or -1. The phase code may
+    // be the output register's or the one it loads next, so either is taken with f of the edge.
+    function longint snapshot_edge(logic [31:0] snap_cdr, logic [31:0] snap_freq,
+                                   logic [31:0] snap_agc, longint span);
+      snap_state_t seen;
+      seen.pi_code = snap_cdr[PI_W-1:0];
+      seen.lock = snap_cdr[8];
+      seen.freq = snap_freq[FREQ_W-1:0];
+      seen.vga_code = snap_agc[VGA_W-1:0];
+      seen.signal_detect = snap_agc[8];
+      for (longint at = index; at > index - span; at--) begin
+        snap_state_t expected;
+        if (!status.exists(at)) continue;
+        expected = status[at];
+        if (expected == seen) return at;
+        expected.pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
+        if (status.exists(at + 1)) expected.pi_code = status[at+1].pi_code;
+        if (expected == seen) return at;
+      end
+      return -1;
+    endfunction
 
     // Returns 1 when the DUT outputs after an edge match; report names the first mismatch
     function bit compare(input longint cycle, input logic [2*LANES-1:0] rx_data,

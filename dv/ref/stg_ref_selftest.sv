@@ -328,8 +328,6 @@ module stg_ref_selftest;
     loop_state_t state;
     loop_state_t next;
     set_t set;
-    bit late;
-    bit early;
     set = set_default(VARIANT_LR);
     expect_equal("sh(3, 12)", loop_shift(3, 12), 48);
     expect_equal("sh(-3, 18)", loop_shift(-3, 18), -1);
@@ -337,29 +335,31 @@ module stg_ref_selftest;
 
     // Proportional clamp at pmax 64, frequency from ki 22
     state = '0;
-    next  = loop_step(state, 100000, 1'b1, set, late, early);
+    next  = loop_step(state, 100000, 0, 1'b0, 1'b0, set);
     expect_equal("theta after a large pd", next.theta, 64 << 12);
     expect_equal("f after a large pd", next.freq, 100000 >>> 6);
-    next = loop_step(next, -100000, 1'b1, set, late, early);
-    expect_equal("early slip", {late, early}, 2'b01);
-    expect_equal("early slip aid", next.freq, (100000 >>> 6) + (-100000 >>> 6) + (32 << 6));
+    next = loop_step(next, -100000, 0, 1'b0, 1'b0, set);
     expect_equal("theta uses the old f", next.theta, (64 << 12) + (100000 >>> 6) - (64 << 12));
 
-    // Slips and the frequency aid
-    state = '0;
-    state.last_pd = -20'sd3000;
-    next = loop_step(state, 3000, 1'b1, set, late, early);
-    expect_equal("late slip", {late, early}, 2'b10);
-    expect_equal("late slip aid", next.freq, (3000 >>> 6) - (32 << 6));
-    state.last_pd = 20'sd3000;
-    next = loop_step(state, -3000, 1'b0, set, late, early);
-    expect_equal("invalid block has no slip", {late, early}, 2'b00);
-    expect_equal("invalid block keeps the last value", next.last_pd, 3000);
+    // The ramp adds inside the clamp
+    next = loop_step(state, 0, 4 << 12, 1'b0, 1'b0, set);
+    expect_equal("ramp alone", next.theta, 4 << 12);
+    next = loop_step(state, 100000, 4 << 12, 1'b0, 1'b0, set);
+    expect_equal("ramp inside the clamp", next.theta, 64 << 12);
+
+    // Frequency aid of the slips judged on the block
+    next = loop_step(state, 3000, 0, 1'b1, 1'b0, set);
+    expect_equal("late slip aid", next.freq, (3000 >>> 6) - (int'(set.gear.faid_step) << 6));
+    next = loop_step(state, -3000, 0, 1'b0, 1'b1, set);
+    expect_equal("early slip aid", next.freq, (-3000 >>> 6) + (int'(set.gear.faid_step) << 6));
+    set.gear.faid_en = 1'b0;
+    next = loop_step(state, 3000, 0, 1'b1, 1'b0, set);
+    expect_equal("no aid in the tracking gear", next.freq, 3000 >>> 6);
+    set.gear.faid_en = 1'b1;
 
     // Frequency limit
-    state = '0;
     state.freq = 20'(FREQ_MAX);
-    next = loop_step(state, 1000, 1'b1, set, late, early);
+    next = loop_step(state, 1000, 0, 1'b0, 1'b0, set);
     expect_equal("f limit", next.freq, FREQ_MAX);
 
     // Manual mode moves one code the short way round
@@ -368,50 +368,183 @@ module stg_ref_selftest;
     state = '0;
     state.theta = {7'd120, 16'h1234};
     state.freq = 20'sd777;
-    next = loop_step(state, 5000, 1'b1, set, late, early);
+    next = loop_step(state, 5000, 0, 1'b1, 1'b0, set);
     expect_equal("manual step up across the wrap", next.theta, {7'd121, 16'h1234});
     expect_equal("manual holds f", next.freq, 777);
     state.theta = {7'd5, 16'h0};
-    next = loop_step(state, 0, 1'b1, set, late, early);
+    next = loop_step(state, 0, 0, 1'b0, 1'b0, set);
     expect_equal("manual hold", next.theta, {7'd5, 16'h0});
     state.theta = {7'd9, 16'h0};
-    next = loop_step(state, 0, 1'b1, set, late, early);
+    next = loop_step(state, 0, 0, 1'b0, 1'b0, set);
     expect_equal("manual step down", next.theta, {7'd8, 16'h0});
   endtask
 
+  // Open run, closed run, open run; returns the slips judged on the blocks of the last open run
+  task automatic run_pattern(input int first_run[$], input int second_run[$], output bit late,
+                             output bit early);
+    run_state_t state;
+    ctrl_grp_t  ctrl;
+    bit         block_late;
+    bit         block_early;
+    ctrl  = ctrl_default(VARIANT_LR);
+    state = '0;
+    foreach (first_run[i]) state = run_step(state, first_run[i], 0, ctrl, block_late, block_early);
+    state = run_step(state, 0, 10, ctrl, block_late, block_early);
+    state = run_step(state, 0, 3, ctrl, block_late, block_early);
+    late  = 1'b0;
+    early = 1'b0;
+    foreach (second_run[i]) begin
+      state = run_step(state, second_run[i], 0, ctrl, block_late, block_early);
+      late |= block_late;
+      early |= block_early;
+    end
+    state = run_step(state, 0, 7, ctrl, block_late, block_early);
+    late |= block_late;
+    early |= block_early;
+  endtask
+
+  task automatic test_run_hand();
+    run_state_t state;
+    ctrl_grp_t  ctrl;
+    bit         late;
+    bit         early;
+    ctrl = ctrl_default(VARIANT_LR);
+
+    // Eye state with eye_open 1 and eye_closed 6
+    state = '0;
+    state = run_step(state, 0, 0, ctrl, late, early);
+    expect_equal("c 0 opens the eye", state.eye, 1);
+    state = run_step(state, 0, 6, ctrl, late, early);
+    expect_equal("c 6 holds an open eye", state.eye, 1);
+    state = run_step(state, 0, 7, ctrl, late, early);
+    expect_equal("c 7 closes the eye", state.eye, 0);
+    state = run_step(state, 0, 1, ctrl, late, early);
+    expect_equal("c 1 holds a closed eye", state.eye, 0);
+
+    // Sides from the last two blocks before and the first two after
+    run_pattern('{5, -10, -20}, '{5, -1, 9}, late, early);
+    expect_equal("late then early is a late slip", {late, early}, 2'b10);
+    run_pattern('{-30, 10, 15}, '{-7}, late, early);
+    expect_equal("early then late, one-block run", {late, early}, 2'b01);
+    run_pattern('{-10, -20}, '{-5, -6}, late, early);
+    expect_equal("same side is an excursion", {late, early}, 2'b00);
+    run_pattern('{-10, -20}, '{5, -5}, late, early);
+    expect_equal("no entry side is an excursion", {late, early}, 2'b00);
+
+    // First open run since reset
+    state = '0;
+    state = run_step(state, 0, 10, ctrl, late, early);
+    state = run_step(state, 5, 0, ctrl, late, early);
+    state = run_step(state, 6, 0, ctrl, late, early);
+    expect_equal("first open run after reset", {late, early}, 2'b00);
+    expect_equal("nothing pending after reset", state.pending, 0);
+  endtask
+
   task automatic test_lock_hand();
-    lock_state_t state;
-    ctrl_grp_t   ctrl;
+    lock_state_t  state;
+    lock_window_t window;
+    ctrl_grp_t    ctrl;
+    bit           done;
     ctrl = ctrl_default(VARIANT_LR);
     ctrl.lock_window = 4'd2;
     ctrl.lock_good = 2'd1;
     state = '0;
 
-    // Two good windows of four cycles raise lock at the end of the second
-    for (int cycle = 0; cycle < 8; cycle++) begin
-      state = lock_step(state, 50, 1'b0, 0, ctrl);
-      expect_equal($sformatf("lock after good cycle %0d", cycle), state.lock, cycle == 7);
+    // Two good windows of four blocks raise lock at the second judgement
+    for (int count = 0; count < 2; count++) begin
+      for (int block = 0; block < 4; block++) begin
+        state = lock_accumulate(state, 50, 2, 1'b0, ctrl, window, done);
+        expect_equal($sformatf("window end at block %0d", block), done, block == 3);
+      end
+      state = lock_judge(state, window, 0, ctrl);
+      expect_equal($sformatf("lock after good window %0d", count), state.lock, count == 1);
     end
 
-    // A window with mean above lol_pd_thr drops it at its end
-    for (int cycle = 0; cycle < 4; cycle++) begin
-      state = lock_step(state, 1100, 1'b0, 0, ctrl);
-      expect_equal($sformatf("lock after bad cycle %0d", cycle), state.lock, cycle != 3);
-    end
+    // Mean closed count above lock_eye_thr: 16 * 16 >> 2 = 64 > 48
+    for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 4, 1'b0, ctrl, window, done);
+    expect_equal("closed eye in 1/16 lane", window_closed(window, ctrl), 64);
+    state = lock_judge(state, window, 0, ctrl);
+    expect_equal("closed eye drops lock", state.lock, 0);
 
-    // Drift from the frequency noted at the window start
-    for (int cycle = 0; cycle < 8; cycle++) state = lock_step(state, 0, 1'b0, 0, ctrl);
+    // Mean pd above lol_pd_thr
+    for (int count = 0; count < 2; count++) begin
+      for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 0, 1'b0, ctrl, window, done);
+      state = lock_judge(state, window, 0, ctrl);
+    end
     expect_equal("relocked", state.lock, 1);
-    for (int cycle = 0; cycle < 4; cycle++) begin
-      state = lock_step(state, 0, 1'b0, (cycle == 3) ? 16385 : 0, ctrl);
-    end
-    expect_equal("drift drops lock", state.lock, 0);
+    for (int block = 0; block < 4; block++) state = lock_accumulate(state, 1100, 0, 1'b0, ctrl, window, done);
+    state = lock_judge(state, window, 0, ctrl);
+    expect_equal("mean 1100 drops lock", state.lock, 0);
 
-    // A slip makes a window neither good nor bad below lol_slips
-    for (int cycle = 0; cycle < 4; cycle++) state = lock_step(state, 0, 1'b0, 0, ctrl);
-    for (int cycle = 0; cycle < 4; cycle++) state = lock_step(state, 0, cycle == 1, 0, ctrl);
-    for (int cycle = 0; cycle < 4; cycle++) state = lock_step(state, 0, 1'b0, 0, ctrl);
-    expect_equal("slip breaks the good run", state.lock, 0);
+    // Drift against f on the previous judging cycle
+    for (int count = 0; count < 2; count++) begin
+      for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 0, 1'b0, ctrl, window, done);
+      state = lock_judge(state, window, 1000, ctrl);
+    end
+    expect_equal("drift 1000 then 0 keeps lock", state.lock, 1);
+    for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 0, 1'b0, ctrl, window, done);
+    state = lock_judge(state, window, 1000 + 16385, ctrl);
+    expect_equal("drift 16385 drops lock", state.lock, 0);
+
+    // One slip: neither good nor bad below lol_slips, so lock holds and the good run restarts
+    ctrl.lol_slips = 8'd4;
+    for (int count = 0; count < 2; count++) begin
+      for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 0, 1'b0, ctrl, window, done);
+      state = lock_judge(state, window, 17385, ctrl);
+    end
+    expect_equal("relocked after drift", state.lock, 1);
+    for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 0, block == 1, ctrl, window, done);
+    state = lock_judge(state, window, 17385, ctrl);
+    expect_equal("one slip holds lock", state.lock, 1);
+    expect_equal("one slip restarts the good run", state.good_run, 0);
+    ctrl.lol_slips = 8'd1;
+    for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 0, block == 2, ctrl, window, done);
+    state = lock_judge(state, window, 17385, ctrl);
+    expect_equal("one slip at lol_slips 1 drops lock", state.lock, 0);
+  endtask
+
+  task automatic test_escape_hand();
+    ramp_state_t  state;
+    ramp_state_t  next;
+    lock_window_t window;
+    set_t         set;
+    longint       ramp;
+    set = set_default(VARIANT_LR);
+    set.ctrl.lock_window = 4'd2;
+    window = '0;
+    window.closed_total = 24'd13;
+    expect_equal("closed 52 wants a ramp", escape_wanted(window, set), 1);
+    window.closed_total = 24'd12;
+    expect_equal("closed 48 does not", escape_wanted(window, set), 0);
+    window.closed_total = 24'd13;
+    window.slips = 8'd1;
+    expect_equal("no ramp after a slip", escape_wanted(window, set), 0);
+    window.slips = 8'd0;
+    set.gear.faid_en = 1'b0;
+    expect_equal("no ramp in the tracking gear", escape_wanted(window, set), 0);
+    set.gear.faid_en = 1'b1;
+
+    // esc_step 4 sixteenths per block until an open block after 32 ramp blocks
+    state = '0;
+    state.on = 1'b1;
+    ramp = ramp_step(state, 1'b0, set, 1'b1, 1'b1, next);
+    expect_equal("ramp on an open block before the delay", ramp, 4 << 12);
+    expect_equal("ramp block counted", next.applied, 1);
+    state.applied = 8'd32;
+    ramp = ramp_step(state, 1'b0, set, 1'b0, 1'b1, next);
+    expect_equal("block not taken in", ramp, 0);
+    expect_equal("ramp holds", next.on, 1);
+    ramp = ramp_step(state, 1'b0, set, 1'b1, 1'b0, next);
+    expect_equal("closed block after the delay", ramp, 4 << 12);
+    ramp = ramp_step(state, 1'b0, set, 1'b1, 1'b1, next);
+    expect_equal("open block ends the ramp", next.on, 0);
+    expect_equal("no ramp on the block that ends it", ramp, 0);
+    expect_equal("mask after the ramp", next.mask, 32);
+    ramp = ramp_step(state, 1'b1, set, 1'b1, 1'b0, next);
+    expect_equal("a flip ends the ramp", next.on, 0);
+    state = next;
+    ramp = ramp_step(state, 1'b1, set, 1'b1, 1'b0, next);
+    expect_equal("mask counts down", next.mask, 31);
   endtask
 
   task automatic test_agc_hand();
@@ -446,6 +579,16 @@ module stg_ref_selftest;
     state.vga_code = '0;
     state = agc_step(state, 2048, ctrl);
     expect_equal("gain floor", state.vga_code, 0);
+
+    // agc_run low holds the gain and leaves signal detect running
+    state.vga_code = 6'd20;
+    state.signal_detect = 1'b0;
+    state = agc_step(state, 0, ctrl, 1'b0);
+    expect_equal("agc_run 0 holds the gain", state.vga_code, 20);
+    state = agc_step(state, 2048, ctrl, 1'b0);
+    expect_equal("agc_run 0 still detects the signal", state.signal_detect, 1);
+    state = agc_step(state, 0, ctrl, 1'b1);
+    expect_equal("agc_run 1 moves the gain", state.vga_code, 21);
   endtask
 
   // FFE AGAINST A PLAIN CONVOLUTION
@@ -710,6 +853,8 @@ module stg_ref_selftest;
       "decode_hand": test_decode_hand();
       "loop_hand": test_loop_hand();
       "lock_hand": test_lock_hand();
+      "run_hand": test_run_hand();
+      "escape_hand": test_escape_hand();
       "agc_hand": test_agc_hand();
       "ffe_conv": test_ffe_conv();
       "mlse_tie": test_mlse_tie();
@@ -737,6 +882,8 @@ module stg_ref_selftest;
           "decode_hand",
           "loop_hand",
           "lock_hand",
+          "run_hand",
+          "escape_hand",
           "agc_hand",
           "ffe_conv",
           "mlse_tie",
