@@ -343,6 +343,11 @@ package stg_tb_pkg;
       return sum;
     endfunction
 
+    // Sampling time gained on the transmitter so far, UI, with the phase offset
+    function real drift_ui();
+      return real'(drift_whole) + drift_fraction + phase_offset;
+    endfunction
+
     // Receive sample n at n*(1 + ppm) + phase + offset + jitter, after the VGA gain
     function real next_sample(longint phase_codes, real gain);
       longint whole;

@@ -258,111 +258,6 @@ task automatic test_commits(variant_e variant);
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
 endtask
 
-// CLOSED LOOP
-
-localparam int T_ACQ = 8192;  // acquisition timer default
-localparam real WANDER_BOUND = 8.0;  // codes against the channel drift, in the tracking gear
-localparam int LOCK_POLL = 128;
-
-// Loop mode from pi_code 0 on the first valid block; returns cycles to lock or -1
-task automatic acquire(stg_taps_file taps, real ppm, output longint lock_time);
-  logic   [31:0] word;
-  longint        start;
-  int            code;
-  power_on();
-  configure_taps(taps, 1'b0);
-  expect_that(pi_code == 0, "pi_code 0 before the data starts");
-
-  // The sink counts cycles from its creation, so it is made with the transmitter
-  make_channel(taps, PATTERN_PRBS31, 1'b0);
-  channel.ppm = ppm;
-  start = cycle;
-  source = SOURCE_CHANNEL;
-  lock_time = -1;
-  while (lock_time < 0 && cycle - start < 3 * T_ACQ) begin
-    wait_cycles(LOCK_POLL);
-    snapshot();
-    reg_read(REG_SNAP_CDR, word);
-    if (word[8]) lock_time = cycle - start;
-  end
-  code = word[PI_W-1:0];
-  reg_read(REG_SNAP_FREQ, word);
-  $display(
-      "%0.0f ppm: lock after %0d cycles at pi_code %0d, f %0.4f codes per cycle, drift %0.4f codes per cycle",
-      ppm, lock_time, code, real'(signed'(word)) / 65536.0, -ppm * 1.0e-6 * LANES * PI_STEPS);
-  expect_that(lock_time >= 0 && lock_time <= T_ACQ, $sformatf(
-              "%0.0f ppm: lock within t_acq = %0d cycles (took %0d)", ppm, T_ACQ, lock_time));
-endtask
-
-task automatic test_cdr(variant_e variant, real ppm);
-  stg_taps_file        taps = load_taps();
-  longint              lock_time;
-  logic         [31:0] word;
-  if (!needs(variant)) return;
-  watchdog_limit = 3 * T_ACQ + 40000;
-  acquire(taps, ppm, lock_time);
-  sink.armed = 1'b1;
-  run_blocks(2000);
-  check_sink("after lock");
-
-  write_tracking_gear(1);
-  commit_ok(groups(0, 0, 0, 1, 0), 1);
-  wait_cycles(2048);
-  wander = 0.0;
-  wander_peak = 0.0;
-  net_wander = 0.0;
-  net_wander_peak = 0.0;
-  wander_rate = -ppm * 1.0e-6 * LANES * PI_STEPS;
-  wander_on = 1'b1;
-  wait_cycles(4096);
-  wander_on = 1'b0;
-  snapshot();
-  reg_read(REG_SNAP_CDR, word);
-  expect_that(word[8] && word[9], "lock held in the tracking gear");
-  reg_read(REG_SNAP_FREQ, word);
-  $display(
-      "%0.0f ppm tracking: phase wander %0.2f codes peak against the drift, %s, f %0.4f codes per cycle",
-      ppm, wander_peak, model_mismatches == 0 ? $sformatf("%0.2f net of the frequency path",
-                                                          net_wander_peak) : "model disagrees",
-      real'(signed'(word)) / 65536.0);
-  expect_that(wander_peak <= WANDER_BOUND, $sformatf(
-              "wander %0.2f codes, bound %0.1f", wander_peak, WANDER_BOUND));
-  check_sink("tracking gear");
-  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
-endtask
-
-// Gear shifts until the first update in the new gear crosses a code wrap
-task automatic test_cdr_wrap(variant_e variant);
-  stg_taps_file taps = load_taps();
-  longint       lock_time;
-  int           hits = 0;
-  int           tries = 0;
-  if (!needs(variant)) return;
-  watchdog_limit = 3 * T_ACQ + 60000;
-  acquire(taps, 200.0, lock_time);
-  sink.armed = 1'b1;
-  run_blocks(500);
-  write_tracking_gear(1);
-  while (hits < 2 && tries < 48) begin
-    longint first;
-    int     steps          [3];
-    bit     wrapped = 1'b0;
-    commit_ok(groups(0, 0, 0, 1, 0), free_bank());
-    first = last_flip_edge + spec_loop_latency() - 1;
-    for (int k = 0; k < 3; k++) begin
-      steps[k] = pi_history[first+k] - pi_history[first+k-1];
-      if (steps[k] > 64 || steps[k] < -64) wrapped = 1'b1;
-    end
-    if (wrapped) hits++;
-    tries++;
-    wait_cycles(97 + 13 * tries);
-  end
-  $display("gear shifts: %0d, of which %0d on a code wrap", tries, hits);
-  expect_that(hits > 0, "a gear shift landed on a code wrap");
-  check_sink("gear shifts on code wraps");
-  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
-endtask
-
 // VALID DROPS
 
 task automatic test_valid_drop(variant_e variant, bit precode, bit mlse);
@@ -667,6 +562,6 @@ task automatic run_test(string name);
     "reset_dsp_lr": test_reset_dsp(VARIANT_LR);
     "offset_sr": test_offsets(VARIANT_SR);
     "offset_lr": test_offsets(VARIANT_LR);
-    default: fail($sformatf("unknown test %s", name));
+    default: run_cdr_test(name);
   endcase
 endtask
