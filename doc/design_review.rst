@@ -24,7 +24,9 @@ First review
        codes, inside which the frequency path alone drives a limit cycle of 0.1 to 0.2 UI.
      - ``p`` keeps its fraction and is added into the fraction bits of ``theta``, clamped
        to ``±pmax`` with ``pmax`` at most one code in the tracking gear.
-     - ``make test``: ``sr160_cdr_sr_*``, ``lr160_cdr_lr_*`` (wander after the tracking gear); these fail today, see the README's known issues
+     - ``make test``: ``sr160_cdr_sr_0ppm``, ``sr160_cdr_sr_p200ppm``, ``sr160_cdr_sr_m200ppm``
+       and the same LR tests (phase wander against the channel drift in the tracking gear,
+       at most 8 codes), ``ser_lr_p200_sj``, ``ser_lr_m200_sj``
    * - DR-2
      - high
      - The Mueller-Muller detector and the LMS of the first precursor tap null the same
@@ -71,7 +73,9 @@ First review
        by 40 and can relock one UI away.
      - In manual mode ``theta`` follows the manual code at one code per cycle and ``f``
        holds.
-     - ``make test``: ``sr32_commits_sr``, ``lr32_commits_lr`` (manual to loop and back, manual code changes)
+     - ``make test``: ``sr32_commits_sr``, ``lr32_commits_lr`` (manual to loop and back, manual code changes);
+       every ``*_cdr_*`` acquisition walks to its start code in manual mode and enters loop
+       mode there, with the step bound checked on every cycle
    * - DR-9
      - medium
      - Two loss-of-lock events toggle an event line back to its old level while ``pclk`` is
@@ -91,7 +95,10 @@ First review
        timer.
      - A frequency aid in the acquisition gear steps ``f`` on detected cycle slips, with an
        acquisition timer of 8,192 cycles.
-     - ``make test``: ``sr160_cdr_sr_p200ppm`` to ``sr160_cdr_sr_m300ppm`` and the LR set; these fail today, see the README's known issues
+     - ``make test``: ``sr160_cdr_sr_p100ppm`` to ``sr160_cdr_sr_m300ppm``,
+       ``sr160_cdr_sr_p200_sj``, ``sr160_cdr_sr_m200_sj`` and the LR set (lock from codes 0
+       and 64 within 8,192 cycles); bring-up within 2^15 cycles is not yet covered, the
+       sequencer is not built
    * - DR-12
      - medium
      - At LANES = 16 the LR FFE and the MLSE each exceed the 40,000 cells that the layout
@@ -155,3 +162,60 @@ Second review
      - The first core decision is the argmin, each later one the least branch plus backward
        metric from the decision before it.
      - ``make test``: ``mlse16_ties``, ``mlse16_tie_pairs``, ``mlse32_ties``, ``mlse32_tie_pairs``
+
+Review of the clock recovery revision
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-13
+     - high
+     - The commit rules granted software commits in idle and tracking, the sequencer text
+       in fail as well. A COEF commit written in fail then waits forever with its bank
+       locked, and a commit granted in tracking can flip in the middle of re-acquisition.
+     - Grant in idle, tracking and fail, and abort every software commit that has not
+       flipped when the sequencer leaves one of these states, including a start from fail.
+     - not yet covered: the sequencer is not built
+   * - DR-14
+     - medium
+     - Counting passages per open run misses a single slip while locked, because the run
+       before it began at acquisition and the run after it never ends. Lock stays while the
+       output has moved by one symbol.
+     - Closed runs are classified: a slip when the open run before left on one side and
+       the one after entered on the other, an excursion otherwise. The same count drives
+       the frequency aid and loss of lock.
+     - ``make test``: ``sr160_cdr_sr_slip``, ``lr160_cdr_lr_slip`` (the channel phase
+       moves by one UI in each direction in the tracking gear)
+   * - DR-15
+     - high
+     - A fixed half-UI kick out of a false lock lands on the second false zero when the
+       zeros sit symmetrically about the eye, so acquisition times out. A kick across the
+       eye also counts as a passage and blocks both lock and escape.
+     - A ramp moves ``theta`` while the eye stays closed and stops at the first open block
+       it can have caused. Slips are masked during the ramp and for one loop delay after.
+     - ``make test``: ``sr160_cdr_sr_0ppm``, ``lr160_cdr_lr_0ppm`` (lock from eight start
+       codes); escape from each false zero in the clock-recovery unit testbench is not
+       listed here
+   * - DR-16
+     - medium
+     - Loss of signal goes straight back to acquisition with frozen levels and no AGC. A
+       partner that returns 2 dB weaker leaves the eye closed and re-acquisition fails.
+     - Loss of signal returns to waiting for the signal, then the AGC, then acquisition
+       with the frozen taps; timers, ``f`` and a ramp hold while the signal is away.
+     - not yet covered: the sequencer is not built. ``sr160_agc_sr``, ``lr160_agc_lr``
+       and ``sr160_sigdet_sr``, ``lr160_sigdet_lr`` cover the AGC and signal detect alone
+   * - DR-17
+     - low
+     - An escape kick that runs across a gear flip adds up to one code per cycle to a
+       proportional step of one code, a step of two beyond the frequency path.
+     - The ramp is added inside the ``pmax`` clamp, and a flip or manual mode ends it.
+     - the testbench checks the step bound on every cycle of every closed-loop run,
+       ramps and the gear shifts of ``*_cdr_*_wrap`` included; a gear shift that meets a
+       ramp is not forced at the top level, so that case is not yet covered
