@@ -74,6 +74,11 @@ task automatic acquire_at(stg_taps_file taps, int code, real ppm, output longint
   source = SOURCE_IDLE;
   if (sink != null) sink.armed = 1'b0;
   wander_on = 1'b0;
+
+  // The DUT must be in reset before the fresh model is compared with it
+  model_on = 1'b0;
+  dsp_reset_hold = 1'b1;
+  wait_cycles(2);
   power_on();
   write_coef(0, taps.coefficients, taps.feedback, taps.levels);
   write_shape(0, taps.taps, taps.main);
