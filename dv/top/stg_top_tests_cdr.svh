@@ -158,6 +158,7 @@ task automatic check_tracking(real ppm);
   logic   [31:0] freq;
   logic   [31:0] agc;
   longint        captured;
+  sink.armed = 1'b1;
   write_tracking_gear(free_bank());
   commit_ok(groups(0, 0, 0, 1, 0), free_bank());
   wait_cycles(2048);
