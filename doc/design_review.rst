@@ -26,7 +26,8 @@ First review
        to ``±pmax`` with ``pmax`` at most one code in the tracking gear.
      - ``make test``: ``sr160_cdr_sr_0ppm``, ``sr160_cdr_sr_p200ppm``, ``sr160_cdr_sr_m200ppm``
        and the same LR tests (phase wander against the channel drift in the tracking gear,
-       at most 8 codes), ``ser_lr_p200_sj``, ``ser_lr_m200_sj``
+       at most 8 codes), not yet run in full, see the known failures; ``ser_lr_p200_sj``,
+       ``ser_lr_m200_sj`` (ratio 1.229 at -200 ppm)
    * - DR-2
      - high
      - The Mueller-Muller detector and the LMS of the first precursor tap null the same
@@ -97,7 +98,8 @@ First review
        acquisition timer of 8,192 cycles.
      - ``make test``: ``sr160_cdr_sr_p100ppm`` to ``sr160_cdr_sr_m300ppm``,
        ``sr160_cdr_sr_p200_sj``, ``sr160_cdr_sr_m200_sj`` and the LR set (lock from codes 0
-       and 64 within 8,192 cycles); bring-up within 2^15 cycles is not yet covered, the
+       and 64 within 8,192 cycles), not yet run in full: from code 0 at +300 ppm the SR
+       loop locked in 6,184 cycles; bring-up within 2^15 cycles is not yet covered, the
        sequencer is not built
    * - DR-12
      - medium
@@ -192,7 +194,9 @@ Review of the clock recovery revision
        the one after entered on the other, an excursion otherwise. The same count drives
        the frequency aid and loss of lock.
      - ``make test``: ``sr160_cdr_sr_slip``, ``lr160_cdr_lr_slip`` (the channel phase
-       moves by one UI in each direction in the tracking gear)
+       moves by one UI in each direction in the tracking gear). In SR each move gave one
+       slip of the right direction and the first ended lock; the test still fails on the
+       relock after it, see the known failures
    * - DR-15
      - high
      - A fixed half-UI kick out of a false lock lands on the second false zero when the
