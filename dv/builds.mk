@@ -1,8 +1,8 @@
 # Verilator builds of the testbenches: name, top module, parameters, sources
 define vbuild
-$(BUILD)/$(1)/V$(2): $(RTL_FILES) $(DV_FILES) $(wildcard dv/unit/*/*.svh dv/top/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
+$(BUILD)/$(1)/V$(2): $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.svh dv/top/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VFLAGS) --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	$(VERILATOR) $(VFLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 endef
 
 TB_PKG := dv/tb/stg_tb_pkg.sv dv/tb/stg_apb_if.sv

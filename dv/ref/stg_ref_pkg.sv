@@ -832,6 +832,10 @@ package stg_ref_pkg;
     endfunction
   endclass
 
+  // ADAPTATION
+
+`include "stg_ref_adapt.svh"
+
   // TOP-LEVEL MODEL
 
   // One block on its way through the model pipeline
@@ -889,6 +893,13 @@ package stg_ref_pkg;
     localparam int OFS_DELAY = 3;  // block b + 3 sees the update from block b
     localparam int AGC_DELAY = int'(LAT_IN + LAT_TRIM);
 
+    // Capture edges, after the input edge of block b, at which a stage reads the set of block b
+    localparam int FFE_READ = SPAN - 1 + int'(LAT_IN + LAT_TRIM);
+    localparam int SLICER_READ = int'(LAT_IN + LAT_TRIM + lat_ffe(VARIANT, LANES));
+    localparam int MLSE_READ = SLICER_READ;
+    localparam int ADAPT_RUN_AT = SLICER_READ + int'(LAT_SLICER);  // edge ending the run cycle
+    localparam int ADAPT_AT = ADAPT_RUN_AT + int'(ADAPT_PIPE);  // edge of the update write
+
     // DSP-side state
     set_t sets[2];
     bit work_tag;
@@ -902,6 +913,17 @@ package stg_ref_pkg;
     lock_state_t lock;
     longint last_tag_block[2];
     bit strict_epoch;
+
+    // Adaptation
+    stg_ref_adapt #(VARIANT) adapt;
+    bit adapt_run;  // the engine's adapt_run input in the cycle ending with the next edge
+    bit run_history[longint];
+    longint bound_checks;
+    longint bound_hits;
+    bit adapt_logging;
+    adapt_event_t adapt_log[$];
+    longint flip_edge;  // step of the last flip
+    set_t flip_set;  // working set as the last flip installed it
 
     // Configuration side
     logic [31:0] bank_words[2][BANK_WORDS];
@@ -926,6 +948,12 @@ package stg_ref_pkg;
     function new();
       idle = new(LANES);
       strict_epoch = 1'b1;
+      adapt = new();
+      adapt_run = 1'b1;
+      adapt_logging = 1'b0;
+      flip_edge = -1;
+      bound_checks = 0;
+      bound_hits = 0;
       apb_reset();
       dsp_reset();
     endfunction
@@ -939,6 +967,8 @@ package stg_ref_pkg;
       index = 0;
       blocks.delete();
       offset_history.delete();
+      adapt.reset();
+      run_history.delete();
       for (int slice = 0; slice < SLICES; slice++) accumulator[slice] = 0;
       agc = agc_reset();
       loop = '0;
@@ -1043,6 +1073,9 @@ package stg_ref_pkg;
       sets[tag] = pending ? set_merge(sets[work_tag], pending_set, pending_mask) : sets[work_tag];
       work_tag  = tag;
       pending   = 1'b0;
+      adapt.flip();
+      flip_edge = index;
+      flip_set  = sets[tag];
     endfunction
 
     // BLOCK ACCESS
@@ -1054,6 +1087,11 @@ package stg_ref_pkg;
 
     function set_t set_of(stg_ref_block block);
       return sets[block.tag];
+    endfunction
+
+    // The slicer block the last step computed
+    function stg_ref_block latest_slicer();
+      return get(index - 1 - SLICER_READ);
     endfunction
 
     // Trimmed blocks b - SPAN .. b + SPAN, zero for an invalid block
@@ -1178,6 +1216,60 @@ package stg_ref_pkg;
       lock = lock_step(lock, block.pd_in, late || early, freq, set.ctrl);
     endfunction
 
+    // The update from slicer block number; the commit controller drops it on a flip edge and
+    // when its tag is not the working tag
+    function void stage_adapt(longint number, bit flip);
+      stg_ref_block block;
+      stg_ref_block previous;
+      adapt_update_t update;
+      int window[];
+      int carry;
+      int low;
+      int high;
+      bit run;
+      if (number < 0) return;
+      block = get(number);
+      previous = get(number - 1);
+      carry = previous.ffe_valid ? previous.slicer_sym[LANES-1] : 0;
+      run = run_history.exists(number + ADAPT_RUN_AT) ? run_history[number+ADAPT_RUN_AT] : 1'b1;
+      ffe_input(number, window);
+      update = adapt.visit(block.slicer_valid, block.tag, run, set_of(block), sets[work_tag], window,
+                           SPAN, LANES, block.slicer_sym, block.slicer_err, carry);
+      if (!update.valid) return;
+      if (adapt_logging) begin
+        adapt_event_t event_entry;
+        event_entry.at_edge = index - 1;
+        event_entry.block = number;
+        event_entry.select = update.select;
+        event_entry.value = update.value;
+        event_entry.tag = update.tag;
+        event_entry.outcome = flip ? ADAPT_DROPPED_FLIP :
+            (update.tag != work_tag) ? ADAPT_DROPPED_TAG : ADAPT_WRITTEN;
+        adapt_log.push_back(event_entry);
+      end
+      if (flip || update.tag != work_tag) begin
+        adapt.dropped++;
+        return;
+      end
+
+      // Written coefficients stay inside their bounds
+      adapt_bounds(sets[work_tag].ctrl, update.select, low, high);
+      bound_checks++;
+      if (low <= high ? (update.value < low || update.value > high) : update.value != high) begin
+        errors.push_back($sformatf(
+                         "block %0d: select %0d written as %0d outside [%0d, %0d]",
+                         number,
+                         update.select,
+                         update.value,
+                         low,
+                         high
+                         ));
+      end
+      if (update.clamped) bound_hits++;
+      sets[work_tag] = adapt_apply(sets[work_tag], update.select, update.value);
+      adapt.written(update);
+    endfunction
+
     function void stage_output(longint number);
       stg_ref_block block;
       block = get(number);
@@ -1214,17 +1306,22 @@ package stg_ref_pkg;
       exp_in_tag = work_tag;
       exp_ctle_code = sets[work_tag].ctrl.ctle_code;
 
-      // Datapath, each block as soon as its neighbours are known
+      // Datapath, each stage on the edge at which it reads the set, because adaptation
+      // changes the working set between those edges
       stage_trim(number);
       stage_agc(number - AGC_DELAY);
-      stage_ffe(number - SPAN);
-      stage_slicer(number - SPAN);
+      stage_ffe(number - FFE_READ);
+      stage_slicer(number - SLICER_READ);
       if (VARIANT == VARIANT_LR) begin
-        stage_mlse(number - SPAN - 1);
-        stage_decode(number - SPAN - 1);
+        stage_mlse(number - MLSE_READ);
+        stage_decode(number - MLSE_READ);
       end else begin
-        stage_decode(number - SPAN);
+        stage_decode(number - SLICER_READ);
       end
+
+      // Adaptation writes after every read of this edge
+      run_history[number] = adapt_run;
+      stage_adapt(number - ADAPT_AT, flip);
 
       // Loops and outputs
       stage_loop(number - LAT_CDR + 2);
@@ -1236,6 +1333,7 @@ package stg_ref_pkg;
       // Drop history nothing reads any more
       if (blocks.exists(number - HISTORY)) blocks.delete(number - HISTORY);
       if (offset_history.exists(number - HISTORY)) offset_history.delete(number - HISTORY);
+      if (run_history.exists(number - HISTORY)) run_history.delete(number - HISTORY);
     endfunction
 
     // COMPARISON
