@@ -53,6 +53,20 @@ function automatic logic [31:0] decode_word(bit precode, bit lane_rev, bit bit_s
   return {29'b0, bit_swap, lane_rev, precode};
 endfunction
 
+function automatic logic [31:0] adapt_word(bit freeze, int mu_ffe, int mu_level, int mu_fb,
+                                          int leak);
+  return {4'b0, 4'(leak), 4'b0, 4'(mu_fb), 4'(mu_level), 4'(mu_ffe), 7'b0, freeze};
+endfunction
+
+function automatic logic [31:0] hold_word(logic [NT_MAX-1:0] taps, bit feedback, bit levels);
+  return {6'b0, levels, feedback, taps};
+endfunction
+
+function automatic logic [31:0] bound_word(int bound_tap, int bound_fb, int level_min,
+                                          int level_max);
+  return {1'b0, 7'(level_max), 1'b0, 7'(level_min), 1'b0, 7'(bound_fb), 8'(bound_tap)};
+endfunction
+
 task automatic write_shape(int bank, int taps, int main);
   bank_write(bank, BANK_SHAPE, {19'b0, 5'(main), 3'b0, 5'(taps)});
 endtask

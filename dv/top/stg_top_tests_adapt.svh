@@ -1,0 +1,367 @@
+// Top-level tests of the adaptation engine against the reference model.
+
+localparam int ADAPT_BUDGET = 16384;  // t_ffe default
+localparam int ADAPT_SETTLE = 8192;  // run beyond the budget that gives the steady state
+localparam int ADAPT_WINDOW = 256;
+localparam int ADAPT_COUNT = NT + 5;
+localparam int EPOCH_CYCLES = 256;  // epoch_log2 default
+
+// Learning-curve margin: a window is converged within 10 % plus a quarter LSB of the steady state
+localparam real CONVERGED_RATIO = 1.1;
+localparam real CONVERGED_MARGIN = 0.25;
+
+// MEASUREMENT
+
+typedef struct {
+  longint cycles;
+  longint lanes;  // slicer lanes 0..15 of valid blocks
+  longint error_sum;  // sum of |e_k| over those lanes
+  longint symbol_errors;
+} adapt_stats_t;
+
+function automatic real mean_error(adapt_stats_t stats);
+  return (stats.lanes == 0) ? 0.0 : real'(stats.error_sum) / real'(stats.lanes);
+endfunction
+
+// Runs the given cycles and sums the slicer error of the model's blocks and the sink's errors
+task automatic measure_errors(input longint cycles, output adapt_stats_t stats);
+  longint errors_before = (sink != null) ? sink.symbol_errors : 0;
+  stats.cycles = cycles;
+  stats.lanes = 0;
+  stats.error_sum = 0;
+  for (longint step = 0; step < cycles; step++) begin
+    stg_ref_block block;
+    wait_cycles(1);
+    block = model.latest_slicer();
+    if (!block.slicer_valid) continue;
+    for (int lane = 0; lane < int'(ADAPT_CORR_LANES); lane++) begin
+      stats.error_sum += longint'(abs_value(block.slicer_err[lane]));
+      stats.lanes++;
+    end
+  end
+  stats.symbol_errors = (sink != null) ? sink.symbol_errors - errors_before : 0;
+endtask
+
+function automatic int working_coefficient(int select);
+  return adapt_coefficient(model.sets[model.work_tag], select);
+endfunction
+
+function automatic string coefficient_list(set_t set);
+  string text = "taps";
+  for (int tap = 0; tap < NT; tap++) text = {text, $sformatf(" %0d", $signed(set.coef.ffe[tap]))};
+  text = {text, $sformatf(", feedback %0d, levels", $signed(set.coef.feedback))};
+  for (int level = 0; level < 4; level++)
+    text = {text, $sformatf(" %0d", $signed(set.coef.level[level]))};
+  return text;
+endfunction
+
+// The main tap and the first precursor are held, as the defaults do for the default cursor
+function automatic logic [NT_MAX-1:0] cursor_holds(int main);
+  logic [NT_MAX-1:0] holds = '0;
+  holds[main] = 1'b1;
+  if (main > 0) holds[main-1] = 1'b1;
+  return holds;
+endfunction
+
+// START
+
+// Taps, levels, shape, holds and the manual phase at the eye centre, adaptation frozen
+task automatic configure_adapt(stg_taps_file taps, bit cursor_only);
+  int coefficients[$];
+  for (int tap = 0; tap < taps.taps; tap++)
+    coefficients.push_back((!cursor_only || tap == taps.main) ? taps.coefficients[tap] : 0);
+  write_coef(0, coefficients, taps.feedback, taps.levels);
+  write_shape(0, taps.taps, taps.main);
+  if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
+  ctrl_write(CTRL_CDR, cdr_word(1'b1, taps.pi_code));
+  ctrl_write(CTRL_DECODE, decode_word(1'b0, 1'b0, 1'b0));
+  ctrl_write(CTRL_HOLD, hold_word(cursor_holds(taps.main), 1'b0, 1'b0));
+  commit_ok(groups(1, 1, VARIANT == VARIANT_LR, 0, 1), 0);
+  settle_manual(taps.pi_code);
+endtask
+
+// Starts adaptation with a CTRL commit; returns the tb cycle of the flip
+task automatic start_adapt(input int mu_ffe, input int mu_level, input int mu_fb, input int leak,
+                           output longint start);
+  ctrl_write(CTRL_ADAPT, adapt_word(1'b0, mu_ffe, mu_level, mu_fb, leak));
+  commit_ok(groups(0, 0, 0, 0, 1), free_bank());
+  start = last_flip_edge;
+endtask
+
+// CONVERGENCE
+
+// Preset taps or a cursor-only FFE, default steps; the learning curve of the mean |e| must reach
+// its steady state within the budget, and the link must then run PRBS31 error-free.
+task automatic test_adapt_converge(variant_e variant, bit cursor_only);
+  stg_taps_file taps = load_taps();
+  longint       start;
+  adapt_stats_t windows       [$];
+  adapt_stats_t tail;
+  real          steady;
+  int           converged = -1;
+  longint       offset;
+  longint       converged_at;
+  set_t         first_set;
+  if (!needs(variant)) return;
+  watchdog_limit = ADAPT_BUDGET + ADAPT_SETTLE + 3 * prbs_blocks() + 30000;
+  power_on();
+  make_channel(taps, PATTERN_PRBS31, 1'b0);
+  source = SOURCE_CHANNEL;
+  configure_adapt(taps, cursor_only);
+  first_set = model.sets[model.work_tag];
+  start_adapt(8, 8, 8, 0, start);
+
+  // Learning curve from the end of the commit, which is later than the flip
+  offset = cycle - start;
+  tail = '{default: 0};
+  for (int window = 0; window < (ADAPT_BUDGET + ADAPT_SETTLE) / ADAPT_WINDOW; window++) begin
+    adapt_stats_t stats;
+    measure_errors(ADAPT_WINDOW, stats);
+    windows.push_back(stats);
+    if (window * ADAPT_WINDOW >= ADAPT_BUDGET) begin
+      tail.lanes += stats.lanes;
+      tail.error_sum += stats.error_sum;
+    end
+  end
+  steady = mean_error(tail);
+  for (int window = windows.size() - 1; window >= 0; window--) begin
+    if (mean_error(windows[window]) > CONVERGED_RATIO * steady + CONVERGED_MARGIN) break;
+    converged = window;
+  end
+  $display("adaptation from %s: mean |e| %0.2f in the first window, steady %0.2f", cursor_only ?
+           "a cursor-only FFE" : "the preset taps", mean_error(windows[0]), steady);
+  for (int window = 0; window < windows.size(); window += 8)
+    $display("  cycle %6d: mean |e| %0.2f", offset + window * ADAPT_WINDOW, mean_error(
+             windows[window]));
+  $display("  start: %s", coefficient_list(first_set));
+  $display("  end:   %s", coefficient_list(model.sets[model.work_tag]));
+  converged_at = (converged < 0) ? -1 : offset + converged * ADAPT_WINDOW;
+  $display("converged %0d cycles after the flip (windows of %0d cycles), budget %0d",
+           converged_at, ADAPT_WINDOW, ADAPT_BUDGET);
+  expect_that(converged_at >= 0 && converged_at <= ADAPT_BUDGET, $sformatf(
+              "learning curve within %0.1f x steady + %0.2f by cycle %0d (converged at %0d)",
+              CONVERGED_RATIO,
+              CONVERGED_MARGIN,
+              ADAPT_BUDGET,
+              converged_at
+              ));
+
+  // PRBS31 on the adapted taps, adaptation still running
+  sink.armed = 1'b1;
+  run_blocks(prbs_blocks());
+  check_sink("PRBS31 after adaptation");
+  expect_that(model.adapt.writes > 0, "the engine wrote updates");
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
+// BOUNDS
+
+// Largest steps inside tight bounds with leakage, then a level range with level_min > level_max
+task automatic test_adapt_bounds(variant_e variant);
+  stg_taps_file taps = load_taps();
+  longint       start;
+  int           low;
+  int           high;
+  if (!needs(variant)) return;
+  watchdog_limit = 40000;
+  power_on();
+  make_channel(taps, PATTERN_PRBS31, 1'b0);
+  source = SOURCE_CHANNEL;
+  configure_adapt(taps, 1'b0);
+  ctrl_write(CTRL_BOUND, bound_word(20, 6, 20, 40));
+  start_adapt(0, 0, 0, 4, start);
+  wait_cycles(4000);
+  $display("tight bounds: %0d writes, %0d at a bound, %s", model.adapt.writes, model.bound_hits,
+           coefficient_list(model.sets[model.work_tag]));
+  expect_that(model.bound_hits > 0, "a bound acted");
+  for (int position = 0; position < ADAPT_COUNT; position++) begin
+    int select = adapt_select(VARIANT, position);
+    int value = working_coefficient(select);
+    if (adapt_held(model.sets[model.work_tag].ctrl, select)) continue;
+    adapt_bounds(model.sets[model.work_tag].ctrl, select, low, high);
+    expect_that(value >= low && value <= high, $sformatf(
+                "select %0d at %0d outside [%0d, %0d]", select, value, low, high));
+  end
+
+  // level_min above level_max writes the upper end of each level range
+  ctrl_write(CTRL_BOUND, bound_word(20, 6, 60, 40));
+  commit_ok(groups(0, 0, 0, 0, 1), free_bank());
+  wait_cycles(2000);
+  $display("level_min 60 above level_max 40: %s", coefficient_list(model.sets[model.work_tag]));
+  for (int level = 0; level < 4; level++) begin
+    adapt_bounds(model.sets[model.work_tag].ctrl, int'(UPD_LEVEL0) + level, low, high);
+    expect_that(working_coefficient(int'(UPD_LEVEL0) + level) == high, $sformatf(
+                "level %0d at %0d, expected %0d", level, working_coefficient(int'(UPD_LEVEL0) + level),
+                high));
+  end
+  expect_that(model.bound_checks > 0, "written values checked against their bounds");
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
+// UPDATE AGAINST A FLIP
+
+// Position visited on edge U when every block until then is a valid slicer block
+function automatic int visit_position(longint update_edge);
+  return int'((longint'(model.adapt.pointer) + update_edge - model.index) % ADAPT_COUNT);
+endfunction
+
+// Only one tap adapts, with a large step, so a write that lands in the wrong set shows in the data.
+// Before each COEF commit the round robin is shifted with a run of dropped blocks so that the
+// tap's update is on the port in the cycle ending one edge before, on and one edge after the flip.
+task automatic test_adapt_flip(variant_e variant);
+  stg_taps_file taps = load_taps();
+  int           tap = taps.main + 1;
+  longint       start;
+  int           offsets        [3] = '{-1, 0, 1};
+  logic         [NT_MAX-1:0] holds = '0;
+  if (!needs(variant)) return;
+  watchdog_limit = 40000;
+  power_on();
+  make_channel(taps, PATTERN_PRBS31, 1'b0);
+  source = SOURCE_CHANNEL;
+  configure_adapt(taps, 1'b0);
+  for (int other = 0; other < NT; other++) holds[other] = (other != tap);
+  ctrl_write(CTRL_HOLD, hold_word(holds, 1'b1, 1'b1));
+  ctrl_write(CTRL_BOUND, bound_word(abs_value(taps.coefficients[tap]) + 24, 127, 8, 120));
+  start_adapt(2, 8, 8, 0, start);
+  wait_cycles(600);
+  model.adapt_logging = 1'b1;
+
+  foreach (offsets[case_index]) begin
+    int            bank = free_bank();
+    int            committed = taps.coefficients[tap] + 6 * (case_index + 1);
+    int            coefficients[$];
+    longint        flip_at;
+    int            shift;
+    int            drops;
+    bit            found = 1'b0;
+    adapt_outcome_e expected;
+    for (int other = 0; other < taps.taps; other++)
+      coefficients.push_back((other == tap) ? committed : taps.coefficients[other]);
+    write_coef(bank, coefficients, taps.feedback, taps.levels);
+
+    // Early in an epoch, so that the commit flips at its end
+    while (model.index % EPOCH_CYCLES != 16) wait_cycles(1);
+    flip_at = model.index - 16 + EPOCH_CYCLES - 1;
+    shift = (visit_position(flip_at + offsets[case_index]) - tap + ADAPT_COUNT) % ADAPT_COUNT;
+    if (shift != 0 && shift < 2 * SPAN + 2) shift += ADAPT_COUNT;
+    drops = (shift == 0) ? 0 : shift - 2 * SPAN - 1;
+    for (int drop = 0; drop < drops; drop++) begin
+      drop_next = 1'b1;
+      wait_cycles(1);
+    end
+    model.adapt_log.delete();
+    commit_ok(groups(1, 0, 0, 0, 0), bank);
+    expect_that(model.flip_edge == flip_at, $sformatf(
+                "flip on edge %0d, planned %0d", model.flip_edge, flip_at));
+
+    // The outcome the specification gives for each edge
+    case (offsets[case_index])
+      -1: expected = ADAPT_WRITTEN;
+      0: expected = ADAPT_DROPPED_FLIP;
+      default: expected = ADAPT_DROPPED_TAG;
+    endcase
+    foreach (model.adapt_log[entry]) begin
+      if (model.adapt_log[entry].select != tap) continue;
+      if (model.adapt_log[entry].at_edge != model.flip_edge + offsets[case_index]) continue;
+      found = 1'b1;
+      expect_that(model.adapt_log[entry].outcome == expected, $sformatf(
+                  "update of tap %0d on flip edge F + (%0d): outcome %s, expected %s",
+                  tap,
+                  offsets[case_index],
+                  model.adapt_log[entry].outcome.name(),
+                  expected.name()
+                  ));
+    end
+    expect_that(found, $sformatf(
+                "an update of tap %0d on flip edge F + (%0d) (%0d drops)", tap, offsets[case_index],
+                drops));
+    expect_that(int'($signed(model.flip_set.coef.ffe[tap])) == committed, $sformatf(
+                "tap %0d of the new set %0d, committed %0d",
+                tap,
+                $signed(model.flip_set.coef.ffe[tap]),
+                committed
+                ));
+    $display("update of tap %0d on flip edge F + (%0d): %0d drops before the commit, %s, new set %0d",
+             tap, offsets[case_index], drops, found ? expected.name() : "not seen",
+             $signed(model.flip_set.coef.ffe[tap]));
+    wait_cycles(400);
+  end
+  model.adapt_logging = 1'b0;
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
+// TAP COUNT CHANGES
+
+// Lowers and raises the tap count after convergence; re-enabled taps start from zero and the
+// errors of the next 1,000 cycles stay within twice the steady state
+task automatic test_adapt_shape(variant_e variant);
+  stg_taps_file taps = load_taps();
+  int           fewer = (VARIANT == VARIANT_LR) ? 12 : 4;
+  longint       start;
+  adapt_stats_t steady;
+  adapt_stats_t lowered;
+  adapt_stats_t raised;
+  longint       allowed;
+  if (!needs(variant)) return;
+  watchdog_limit = ADAPT_BUDGET + 30000;
+  power_on();
+  make_channel(taps, PATTERN_PRBS31, 1'b0);
+  source = SOURCE_CHANNEL;
+  configure_adapt(taps, 1'b0);
+  start_adapt(8, 8, 8, 0, start);
+  sink.armed = 1'b1;
+  wait_cycles(ADAPT_BUDGET / 2);
+
+  // Steady state over four blocks of 1,000 cycles
+  measure_errors(4000, steady);
+  $display("steady state: mean |e| %0.3f, %0d symbol errors in 4,000 cycles", mean_error(steady),
+           steady.symbol_errors);
+
+  write_shape(free_bank(), fewer, taps.main);
+  commit_ok(groups(0, 1, 0, 0, 0), free_bank());
+  measure_errors(1000, lowered);
+  for (int tap = fewer; tap < taps.taps; tap++)
+    expect_that(working_coefficient(tap) == 0, $sformatf(
+                "tap %0d at %0d with %0d taps enabled", tap, working_coefficient(tap), fewer));
+  $display("%0d taps: mean |e| %0.3f, %0d symbol errors in 1,000 cycles, %s", fewer, mean_error(
+           lowered), lowered.symbol_errors, coefficient_list(model.sets[model.work_tag]));
+
+  write_shape(free_bank(), taps.taps, taps.main);
+  commit_ok(groups(0, 1, 0, 0, 0), free_bank());
+  for (int tap = fewer; tap < taps.taps; tap++)
+    expect_that($signed(model.flip_set.coef.ffe[tap]) == 0, $sformatf(
+                "re-enabled tap %0d starts at %0d", tap, $signed(model.flip_set.coef.ffe[tap])));
+  measure_errors(1000, raised);
+  allowed = 2 * ((steady.symbol_errors + 3) / 4);
+  $display("%0d taps again: mean |e| %0.3f, %0d symbol errors in 1,000 cycles (steady %0.3f, %0d per 1,000)",
+           taps.taps, mean_error(raised), raised.symbol_errors, mean_error(steady),
+           (steady.symbol_errors + 3) / 4);
+  expect_that(mean_error(raised) <= 2.0 * mean_error(steady), $sformatf(
+              "mean |e| %0.3f after the taps return, steady %0.3f", mean_error(raised), mean_error(
+              steady)));
+  expect_that(raised.symbol_errors <= allowed, $sformatf(
+              "%0d symbol errors in 1,000 cycles after the taps return, at most %0d",
+              raised.symbol_errors,
+              allowed
+              ));
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
+// DISPATCH
+
+task automatic run_adapt_test(string name);
+  case (name)
+    "adapt_preset_sr": test_adapt_converge(VARIANT_SR, 1'b0);
+    "adapt_cursor_sr": test_adapt_converge(VARIANT_SR, 1'b1);
+    "adapt_bounds_sr": test_adapt_bounds(VARIANT_SR);
+    "adapt_flip_sr": test_adapt_flip(VARIANT_SR);
+    "adapt_shape_sr": test_adapt_shape(VARIANT_SR);
+    "adapt_preset_lr": test_adapt_converge(VARIANT_LR, 1'b0);
+    "adapt_cursor_lr": test_adapt_converge(VARIANT_LR, 1'b1);
+    "adapt_bounds_lr": test_adapt_bounds(VARIANT_LR);
+    "adapt_flip_lr": test_adapt_flip(VARIANT_LR);
+    "adapt_shape_lr": test_adapt_shape(VARIANT_LR);
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
