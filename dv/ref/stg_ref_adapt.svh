@@ -1,14 +1,7 @@
 // Bit-true model of the sign-sign LMS adaptation engine, part of stg_ref_pkg.
 
 // CONSTANTS
-localparam int unsigned ADAPT_CORR_LANES = 16;
-localparam int unsigned ADAPT_FRACTION = 15;  // accumulator bits below the coefficient LSB
-localparam int unsigned ADAPT_PIPE = 2;  // slicer output to the update port
-localparam int unsigned LEAK_BASE = 16;
-
-function automatic int adapt_count(variant_e variant);
-  return int'(ntaps(variant)) + 5;
-endfunction
+localparam int unsigned LEAK_BASE = 16;  // leakage shift is 16 - leak
 
 // Update select of a visiting position
 function automatic int adapt_select(variant_e variant, int position);
@@ -77,7 +70,7 @@ function automatic int adapt_correlation(input int select, input int window[], i
                                          input int sym[], input int err[], input int carry);
   int sum;
   sum = 0;
-  for (int k = 0; k < int'(ADAPT_CORR_LANES); k++) begin
+  for (int k = 0; k < int'(ADAPT_LANES); k++) begin
     int error_sign;
     int previous;
     error_sign = adapt_sign(err[k]);
@@ -114,13 +107,13 @@ function automatic void adapt_write(input int select, input int coefficient, inp
     kept = 0;
     return;
   end
-  total = (longint'(coefficient) <<< ADAPT_FRACTION) + fraction;
+  total = (longint'(coefficient) <<< ADAPT_FRAC) + fraction;
   if (ctrl.leak != 0) total -= total >>> (LEAK_BASE - int'(ctrl.leak));
-  step = longint'(correlation) <<< (ADAPT_FRACTION - adapt_mu(ctrl, select));
+  step = longint'(correlation) <<< (ADAPT_FRAC - adapt_mu(ctrl, select));
   total = (select < int'(NT_MAX)) ? total - step : total + step;
   adapt_bounds(ctrl, select, low, high);
-  low_total  = longint'(low) <<< ADAPT_FRACTION;
-  high_total = longint'(high) <<< ADAPT_FRACTION;
+  low_total  = longint'(low) <<< ADAPT_FRAC;
+  high_total = longint'(high) <<< ADAPT_FRAC;
   if (total < low_total) begin
     total   = low_total;
     clamped = 1'b1;
@@ -129,8 +122,8 @@ function automatic void adapt_write(input int select, input int coefficient, inp
     total   = high_total;
     clamped = 1'b1;
   end
-  written = int'(total >>> ADAPT_FRACTION);
-  kept = total - (longint'(written) <<< ADAPT_FRACTION);
+  written = int'(total >>> ADAPT_FRAC);
+  kept = total - (longint'(written) <<< ADAPT_FRAC);
 endfunction
 
 // ENGINE
@@ -163,7 +156,7 @@ typedef struct {
 class stg_ref_adapt #(
     variant_e VARIANT = VARIANT_LR
 );
-  localparam int COUNT = adapt_count(VARIANT);
+  localparam int COUNT = int'(adapt_coefs(VARIANT));
 
   int pointer;
   longint fraction[COUNT];

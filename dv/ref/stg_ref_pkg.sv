@@ -898,7 +898,7 @@ package stg_ref_pkg;
     localparam int SLICER_READ = int'(LAT_IN + LAT_TRIM + lat_ffe(VARIANT, LANES));
     localparam int MLSE_READ = SLICER_READ;
     localparam int ADAPT_RUN_AT = SLICER_READ + int'(LAT_SLICER);  // edge ending the run cycle
-    localparam int ADAPT_AT = ADAPT_RUN_AT + int'(ADAPT_PIPE);  // edge of the update write
+    localparam int ADAPT_AT = ADAPT_RUN_AT + int'(LAT_ADAPT);  // edge of the update write
 
     // DSP-side state
     set_t sets[2];

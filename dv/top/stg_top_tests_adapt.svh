@@ -34,7 +34,7 @@ task automatic measure_errors(input longint cycles, output adapt_stats_t stats);
     wait_cycles(1);
     block = model.latest_slicer();
     if (!block.slicer_valid) continue;
-    for (int lane = 0; lane < int'(ADAPT_CORR_LANES); lane++) begin
+    for (int lane = 0; lane < int'(ADAPT_LANES); lane++) begin
       stats.error_sum += longint'(abs_value(block.slicer_err[lane]));
       stats.lanes++;
     end
