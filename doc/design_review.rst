@@ -30,7 +30,9 @@ First review
      - The Mueller-Muller detector and the LMS of the first precursor tap null the same
        sample, so phase and tap random-walk together until the tap reaches its bound.
      - The first precursor tap is held by default, like the main tap.
-     - not yet covered: the adaptation engine is not built
+     - ``make test``: ``*_adapt_*`` hold the main and first precursor taps and check every
+       output against the reference model; the clock recovery runs in manual mode there, so
+       the joint random walk of phase and tap is not exercised
    * - DR-3
      - high
      - A window offset of NT - 1 - M without a stated buffer order is 5 symbols off for SR
@@ -139,8 +141,11 @@ Second review
      - high
      - Disabled FFE taps wind up to their bounds and break the link when a SHAPE commit
        enables them.
-     - Taps at or above the tap count are held and kept at zero in the working set.
-     - not yet covered: the rule is in the specification, the adaptation engine is not built
+     - Taps at or above the tap count are written as zero at every visit, so a tap enabled
+       later starts from zero.
+     - ``make test``: ``sr32_adapt_shape_sr``, ``lr32_adapt_shape_lr`` (tap count lowered and
+       raised after convergence; the re-enabled taps start from zero and the errors of the next
+       1,000 cycles stay within twice the steady state)
    * - SR-5
      - high
      - A software commit written while the sequencer is in fail is neither granted nor

@@ -223,7 +223,7 @@ task automatic test_adapt_flip(variant_e variant);
   for (int other = 0; other < NT; other++) holds[other] = (other != tap);
   ctrl_write(CTRL_HOLD, hold_word(holds, 1'b1, 1'b1));
   ctrl_write(CTRL_BOUND, bound_word(abs_value(taps.coefficients[tap]) + 24, 127, 8, 120));
-  start_adapt(2, 8, 8, 0, start);
+  start_adapt(0, 8, 8, 0, start);
   wait_cycles(600);
   model.adapt_logging = 1'b1;
 
