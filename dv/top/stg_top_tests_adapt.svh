@@ -48,10 +48,10 @@ endfunction
 
 function automatic string coefficient_list(set_t set);
   string text = "taps";
-  for (int tap = 0; tap < NT; tap++) text = {text, $sformatf(" %0d", $signed(set.coef.ffe[tap]))};
-  text = {text, $sformatf(", feedback %0d, levels", $signed(set.coef.feedback))};
+  for (int tap = 0; tap < NT; tap++) text = {text, $sformatf(" %0d", adapt_coefficient(set, tap))};
+  text = {text, $sformatf(", feedback %0d, levels", adapt_coefficient(set, int'(UPD_FB)))};
   for (int level = 0; level < 4; level++)
-    text = {text, $sformatf(" %0d", $signed(set.coef.level[level]))};
+    text = {text, $sformatf(" %0d", adapt_coefficient(set, int'(UPD_LEVEL0) + level))};
   return text;
 endfunction
 
@@ -276,15 +276,15 @@ task automatic test_adapt_flip(variant_e variant);
     expect_that(found, $sformatf(
                 "an update of tap %0d on flip edge F + (%0d) (%0d drops)", tap, offsets[case_index],
                 drops));
-    expect_that(int'($signed(model.flip_set.coef.ffe[tap])) == committed, $sformatf(
+    expect_that(adapt_coefficient(model.flip_set, tap) == committed, $sformatf(
                 "tap %0d of the new set %0d, committed %0d",
                 tap,
-                $signed(model.flip_set.coef.ffe[tap]),
+                adapt_coefficient(model.flip_set, tap),
                 committed
                 ));
     $display("update of tap %0d on flip edge F + (%0d): %0d drops before the commit, %s, new set %0d",
              tap, offsets[case_index], drops, found ? expected.name() : "not seen",
-             $signed(model.flip_set.coef.ffe[tap]));
+             adapt_coefficient(model.flip_set, tap));
     wait_cycles(400);
   end
   model.adapt_logging = 1'b0;
@@ -330,8 +330,8 @@ task automatic test_adapt_shape(variant_e variant);
   write_shape(free_bank(), taps.taps, taps.main);
   commit_ok(groups(0, 1, 0, 0, 0), free_bank());
   for (int tap = fewer; tap < taps.taps; tap++)
-    expect_that($signed(model.flip_set.coef.ffe[tap]) == 0, $sformatf(
-                "re-enabled tap %0d starts at %0d", tap, $signed(model.flip_set.coef.ffe[tap])));
+    expect_that(adapt_coefficient(model.flip_set, tap) == 0, $sformatf(
+                "re-enabled tap %0d starts at %0d", tap, adapt_coefficient(model.flip_set, tap)));
   measure_errors(1000, raised);
   allowed = 2 * ((steady.symbol_errors + 3) / 4);
   $display("%0d taps again: mean |e| %0.3f, %0d symbol errors in 1,000 cycles (steady %0.3f, %0d per 1,000)",
