@@ -30,10 +30,11 @@ First review
      - The Mueller-Muller detector and the LMS of the first precursor tap null the same
        sample, so phase and tap random-walk together until the tap reaches its bound.
      - The first precursor tap is held by default, like the main tap.
-     - ``make test``: ``sr32_adapt_preset_sr`` and ``sr32_adapt_cursor_sr`` hold the main and
-       first precursor taps and match the reference model on every output; the clock
-       recovery runs in manual mode there, so the joint random walk of phase and tap is not
-       exercised. The LR and 160-lane adaptation tests are listed but have not run yet
+     - ``make test``: ``sr32_adapt_preset_sr``, ``sr32_adapt_cursor_sr`` and
+       ``lr32_adapt_preset_lr`` hold the main and first precursor taps and match the reference
+       model on every output; the clock recovery runs in manual mode there, so the joint
+       random walk of phase and tap is not exercised. The 160-lane adaptation tests are
+       listed but have not run yet
    * - DR-3
      - high
      - A window offset of NT - 1 - M without a stated buffer order is 5 symbols off for SR
@@ -144,10 +145,9 @@ Second review
        enables them.
      - Taps at or above the tap count are written as zero at every visit, so a tap enabled
        later starts from zero.
-     - ``make test``: ``sr32_adapt_shape_sr`` (tap count lowered and raised after
-       convergence; the re-enabled taps start from zero and the errors of the next 1,000
-       cycles stay within twice the steady state). ``lr32_adapt_shape_lr`` is listed but has
-       not run yet
+     - ``make test``: ``sr32_adapt_shape_sr``, ``lr32_adapt_shape_lr`` (tap count lowered
+       and raised after convergence; the re-enabled taps start from zero and the errors of
+       the next 1,000 cycles stay within twice the steady state)
    * - SR-5
      - high
      - A software commit written while the sequencer is in fail is neither granted nor
