@@ -5,9 +5,9 @@
 # Verilation and the C++ compile are separate rules so that the compile joins the jobserver
 # of the calling make and every bench shares the same job slots.
 define vbuild
-$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
+$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VFLAGS) --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	$(VERILATOR) $(VFLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@touch $$@
 
 $(BUILD)/$(1)/V$(2): $(BUILD)/$(1)/V$(2).mk

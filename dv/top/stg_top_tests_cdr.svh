@@ -520,6 +520,6 @@ task automatic run_cdr_test(string name);
     "cdr_lr_slip": test_cdr_slip(VARIANT_LR);
     "agc_lr": test_agc(VARIANT_LR);
     "sigdet_lr": test_sigdet(VARIANT_LR);
-    default: fail($sformatf("unknown test %s", name));
+    default: run_adapt_test(name);
   endcase
 endtask
