@@ -114,6 +114,8 @@ package stg_tb_pkg;
     int         line_indices[$];  // drained by the sample dump
     bit         keep_line_indices;
     longint     count;
+    bit         error_at[longint];  // pattern bits to invert, by transmitted bit number
+    longint     errors_sent;
 
     local real        fir_taps[$];
     local int         fir_main;
@@ -135,6 +137,7 @@ package stg_tb_pkg;
       rng = new(seed);
       precoder_state = 0;
       user_position = 0;
+      errors_sent = 0;
       case (pattern)
         PATTERN_PRBS7: begin
           prbs_length = 7;
@@ -185,6 +188,8 @@ package stg_tb_pkg;
         symbol.bits[1] = next_bit();
         symbol.bits[0] = next_bit();
       end
+      symbol.number = count + longint'(ahead.size());
+      invert_marked(symbol);
       symbol.index = gray_to_index(symbol.bits);
 
       // 1/(1+D) mod 4 on the level index
@@ -192,8 +197,32 @@ package stg_tb_pkg;
         symbol.index = (symbol.index - precoder_state + 4) % 4;
         precoder_state = symbol.index;
       end
-      symbol.number = count + longint'(ahead.size());
       return symbol;
+    endfunction
+
+    // ERROR INJECTION
+
+    // Bit 2m is the first transmitted bit (MSB) of symbol m and bit 2m + 1 the second. An
+    // inverted pattern bit goes through the precoder, so the receiver decodes exactly this bit
+    // wrong whether precoding is on or off.
+    function void inject_error(longint bit_number);
+      if (bit_number < 2 * (count + longint'(ahead.size())))
+        $fatal(1, "tx error at bit %0d, already transmitted", bit_number);
+      error_at[bit_number] = 1'b1;
+    endfunction
+
+    function longint next_free_bit();
+      return 2 * (count + longint'(ahead.size()));
+    endfunction
+
+    local function void invert_marked(ref tx_symbol_t symbol);
+      for (int position = 0; position < 2; position++) begin
+        longint bit_number = 2 * symbol.number + longint'(position);
+        if (!error_at.exists(bit_number)) continue;
+        symbol.bits[1-position] = !symbol.bits[1-position];
+        error_at.delete(bit_number);
+        errors_sent++;
+      end
     endfunction
 
     // Line value of the next symbol after the FIR
