@@ -9,7 +9,7 @@ VARIANTS := lr sr
 RTL_LR := rtl/stg_pam4rx_lr.f
 RTL_SR := rtl/stg_pam4rx_sr.f
 RTL_FILES := $(shell cat $(RTL_LR) $(RTL_SR) rtl/sva_lr.f | sort -u)
-DV_FILES := $(wildcard dv/tb/*.sv dv/ref/*.sv dv/unit/*/*.sv dv/unit/*/*.svh dv/top/*.sv dv/top/*.svh)
+DV_FILES := $(wildcard dv/tb/*.sv dv/ref/*.sv dv/ref/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/top/*.sv dv/top/*.svh)
 
 VFLAGS := --binary --timing --assert -j 2 -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE \

@@ -6,7 +6,7 @@ $(BUILD)/$(1)/V$(2): $(RTL_FILES) $(DV_FILES) $(wildcard dv/unit/*/*.svh dv/top/
 endef
 
 TB_PKG := dv/tb/stg_tb_pkg.sv dv/tb/stg_apb_if.sv
-REF_PKG := dv/ref/stg_ref_pkg.sv
+REF_PKG := -Idv/ref dv/ref/stg_ref_pkg.sv
 IF_BLK := rtl/pkg/stg_pkg.sv rtl/if/stg_blk_if.sv rtl/if/stg_set_if.sv
 
 # ENVIRONMENT AND REFERENCE MODEL

@@ -874,6 +874,8 @@ package stg_ref_pkg;
     endfunction
   endclass
 
+`include "stg_ref_mon.svh"
+
   // The testbench calls step() once per clk_dsp edge with rst_dsp_n high, giving the values the
   // input register captures on that edge and the flip observation sampled on the same edge, and
   // dsp_reset() on every edge with rst_dsp_n low. The exp_ fields then hold the outputs the DUT
@@ -900,6 +902,7 @@ package stg_ref_pkg;
     agc_state_t agc;
     loop_state_t loop;
     lock_state_t lock;
+    stg_ref_mon #(LANES, VARIANT) mon;
     longint last_tag_block[2];
     bit strict_epoch;
 
@@ -924,6 +927,7 @@ package stg_ref_pkg;
     string errors[$];
 
     function new();
+      mon  = new();
       idle = new(LANES);
       strict_epoch = 1'b1;
       apb_reset();
@@ -955,6 +959,7 @@ package stg_ref_pkg;
       exp_in_tag = 1'b0;
       exp_lock = 1'b0;
       exp_signal_detect = 1'b0;
+      mon.dsp_reset();
     endfunction
 
     function void apb_reset();
@@ -1232,6 +1237,7 @@ package stg_ref_pkg;
       exp_vga_code = agc.vga_code;
       exp_signal_detect = agc.signal_detect;
       exp_lock = lock.lock;
+      mon.step(this, number);
 
       // Drop history nothing reads any more
       if (blocks.exists(number - HISTORY)) blocks.delete(number - HISTORY);
