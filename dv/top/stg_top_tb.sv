@@ -487,6 +487,7 @@ module stg_top_tb;
 
   `include "stg_top_env.svh"
   `include "stg_top_tests.svh"
+  `include "stg_top_tests_mon.svh"
 
   // RUN
 

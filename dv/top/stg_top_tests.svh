@@ -667,6 +667,10 @@ task automatic run_test(string name);
     "reset_dsp_lr": test_reset_dsp(VARIANT_LR);
     "offset_sr": test_offsets(VARIANT_SR);
     "offset_lr": test_offsets(VARIANT_LR);
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_mon_test(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
