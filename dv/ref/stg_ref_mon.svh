@@ -2,13 +2,8 @@
 
   // MONITOR CONSTANTS
 
-  localparam int unsigned SNR_LANES = 16;
-  localparam int unsigned HIST_COLUMNS = 32;
-  localparam int unsigned HIST_ROWS = 16;
-  localparam int unsigned HIST_BINS = HIST_COLUMNS * HIST_ROWS;
   localparam int unsigned HIST_MAX = 65535;
   localparam int unsigned PRBS_MEMORY = 31;  // received bits kept from the previous block
-  localparam int unsigned PRBS_LOSS_ERRORS = 32;
   localparam longint SUM_MAX = 64'h0000_0000_FFFF_FFFF;
   localparam longint PRBS_ERRORS_MAX = 64'h0000_0000_FFFF_FFFF;
   localparam longint PRBS_BITS_MAX = 64'h0000_FFFF_FFFF_FFFF;
