@@ -200,6 +200,27 @@ package stg_tb_pkg;
       return symbol;
     endfunction
 
+    // Continues the bit stream under another PRBS recurrence from the bits already sent, so the
+    // symbol numbering, and with it the PCS sink's alignment, carries on
+    function void set_pattern(pattern_e kind);
+      pattern = kind;
+      case (kind)
+        PATTERN_PRBS7: begin
+          prbs_length = 7;
+          prbs_tap = 6;
+        end
+        PATTERN_PRBS15: begin
+          prbs_length = 15;
+          prbs_tap = 14;
+        end
+        default: begin
+          prbs_length = 31;
+          prbs_tap = 28;
+        end
+      endcase
+      if ((lfsr & (31'h7fff_ffff >> (31 - prbs_length))) == 0) lfsr[0] = 1'b1;
+    endfunction
+
     // ERROR INJECTION
 
     // Bit 2m is the first transmitted bit (MSB) of symbol m and bit 2m + 1 the second. An

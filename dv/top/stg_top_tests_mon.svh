@@ -311,8 +311,12 @@ task automatic test_mon_prbs(variant_e variant, pattern_e pattern, int poly, bit
   logic [31:0] word;
   if (!needs(variant)) return;
   watchdog_limit = 60000;
-  mon_link(pattern, precode, mon_word(poly, 1'b1, 1'b0, 10), lane_rev, bit_swap);
+  mon_link(PATTERN_PRBS31, precode, mon_word(poly, 1'b1, 1'b0, 10), lane_rev, bit_swap);
   sink.armed = 1'b1;
+  run_blocks(300);
+
+  // The sink aligns on PRBS31, whose delay is unambiguous; the pattern under test follows
+  tx.set_pattern(pattern);
   run_blocks(300);
   check_sink("before the errors");
 
