@@ -30,7 +30,7 @@ huge_files = $(notdir $(shell awk '/^(VL_ATTR_COLD )?void / {cold = /$(HUGE_COLD
 huge_at_o0 = $(foreach file,$(call huge_files,$(1)),'--eval=$(file:.cpp=.o): private override OPT_FAST = -O0' '--eval=$(file:.cpp=.o): private override VK_PCH_I_FAST = -include $(2)__pch.h')
 
 TB_PKG := dv/tb/stg_tb_pkg.sv dv/tb/stg_apb_if.sv
-REF_PKG := dv/ref/stg_ref_pkg.sv
+REF_PKG := -Idv/ref dv/ref/stg_ref_pkg.sv
 IF_BLK := rtl/pkg/stg_pkg.sv rtl/if/stg_blk_if.sv rtl/if/stg_set_if.sv
 
 # ENVIRONMENT AND REFERENCE MODEL

@@ -1062,6 +1062,8 @@ package stg_ref_pkg;
     endfunction
   endclass
 
+`include "stg_ref_mon.svh"
+
   // The testbench calls step() once per clk_dsp edge with rst_dsp_n high, giving the values the
   // input register captures on that edge and the flip observation sampled on the same edge, and
   // dsp_reset() on every edge with rst_dsp_n low. The exp_ fields then hold the outputs the DUT
@@ -1100,6 +1102,7 @@ package stg_ref_pkg;
     bit judge_due[2];  // a window ended one or two edges ago
     lock_window_t judge_window[2];
     set_t judge_set[2];
+    stg_ref_mon #(LANES, VARIANT) mon;
     longint last_tag_block[2];
     bit strict_epoch;
 
@@ -1151,6 +1154,7 @@ package stg_ref_pkg;
     lock_report_t judged[$];
 
     function new();
+      mon  = new();
       idle = new(LANES);
       strict_epoch = 1'b1;
       cdr_hold = 1'b0;
@@ -1206,6 +1210,7 @@ package stg_ref_pkg;
       exp_in_tag = 1'b0;
       exp_lock = 1'b0;
       exp_signal_detect = 1'b0;
+      mon.dsp_reset();
     endfunction
 
     function void apb_reset();
@@ -1620,6 +1625,7 @@ package stg_ref_pkg;
       exp_lock = lock.lock;
       status[index] = '{exp_pi_code, loop.freq, lock.lock, agc.vga_code, agc.signal_detect};
       if (status.exists(index - STATUS_HISTORY)) status.delete(index - STATUS_HISTORY);
+      mon.step(this, number);
 
       // Drop history nothing reads any more
       if (blocks.exists(number - HISTORY)) blocks.delete(number - HISTORY);

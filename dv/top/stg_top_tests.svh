@@ -562,6 +562,10 @@ task automatic run_test(string name);
     "reset_dsp_lr": test_reset_dsp(VARIANT_LR);
     "offset_sr": test_offsets(VARIANT_SR);
     "offset_lr": test_offsets(VARIANT_LR);
-    default: run_cdr_test(name);
+    default: begin
+      bit found;
+      run_mon_test(name, found);
+      if (!found) run_cdr_test(name);
+    end
   endcase
 endtask
