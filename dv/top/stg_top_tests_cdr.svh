@@ -57,10 +57,6 @@ task automatic wait_lock(bit want, longint first, longint limit, output longint 
   end
 endtask
 
-task automatic irq_clear();
-  reg_write(REG_IRQ_STATUS, 32'h7f);
-endtask
-
 function automatic bit irq_bit(logic [31:0] status, int event_bit);
   return status[event_bit];
 endfunction
@@ -291,7 +287,7 @@ task automatic test_cdr_step(variant_e variant);
   watchdog_limit = 3 * T_ACQ + 40000;
   acquire_at(taps, 0, 200.0, lock_time);
   check_tracking(200.0);
-  irq_clear();
+  irq_clear(32'h7f);
   reg_read(REG_IRQ_STATUS, status);
   expect_that(!irq_bit(status, EV_LOL), "no loss of lock before the step");
 
@@ -349,7 +345,7 @@ task automatic test_cdr_slip(variant_e variant);
   foreach (directions[i]) begin
     real    direction = directions[i];
     longint symbol_slips = sink.slips;
-    irq_clear();
+    irq_clear(32'h7f);
     late = model.slips_late;
     early = model.slips_early;
     first = model.index;
@@ -470,7 +466,7 @@ task automatic test_sigdet(variant_e variant);
            middle);
   checked_snapshot(cdr, freq, agc, captured);
   expect_that(agc[8], "signal detect with the channel on");
-  irq_clear();
+  irq_clear(32'h7f);
 
   channel.amplitude = middle;
   agc_mean(mean);
