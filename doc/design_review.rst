@@ -24,20 +24,18 @@ First review
        codes, inside which the frequency path alone drives a limit cycle of 0.1 to 0.2 UI.
      - ``p`` keeps its fraction and is added into the fraction bits of ``theta``, clamped
        to ``±pmax`` with ``pmax`` at most one code in the tracking gear.
-     - ``make test``: ``sr160_cdr_sr_0ppm``, ``sr160_cdr_sr_p200ppm``, ``sr160_cdr_sr_m200ppm``
-       and the same LR tests (phase wander against the channel drift in the tracking gear,
-       at most 8 codes), not yet run in full, see the known failures; ``ser_lr_p200_sj``,
-       ``ser_lr_m200_sj`` (ratio 1.229 at -200 ppm)
+     - ``make test``: ``sr160_cdr_sr_p200ppm``, ``sr160_cdr_sr_m200ppm`` and the same LR
+       tests (phase wander against the channel drift in the tracking gear, at most 8
+       codes); ``ser_lr_p200_sj``, ``ser_lr_m200_sj`` (ratios 1.177 and 1.229)
    * - DR-2
      - high
      - The Mueller-Muller detector and the LMS of the first precursor tap null the same
        sample, so phase and tap random-walk together until the tap reaches its bound.
      - The first precursor tap is held by default, like the main tap.
-     - ``make test``: ``sr32_adapt_preset_sr``, ``sr32_adapt_cursor_sr`` and
-       ``lr32_adapt_preset_lr`` hold the main and first precursor taps and match the reference
-       model on every output; the clock recovery runs in manual mode there, so the joint
-       random walk of phase and tap is not exercised. The 160-lane adaptation tests are
-       listed but have not run yet
+     - ``make test``: ``*_adapt_preset_*`` and ``*_adapt_cursor_*`` at 32 and 160 lanes
+       hold the main and first precursor taps and match the reference model on every
+       output; the clock recovery runs in manual mode there, so the joint random walk of
+       phase and tap is not exercised yet
    * - DR-3
      - high
      - A window offset of NT - 1 - M without a stated buffer order is 5 symbols off for SR
@@ -71,7 +69,9 @@ First review
        sequencer's own commits cannot start and bring-up times out with the banks locked.
      - Grant before copy, never a software and a sequencer commit outstanding together,
        and a waiting software commit is aborted when the sequencer changes state.
-     - not yet covered: the sequencer is not built; the grant and abort ports are in place
+     - partly: the sequencer grants only in idle, tracking and fail, never with its own
+       request raised, and aborts on leaving those states, checked by the assertions of
+       ``stg_seq_chk``; no test drives a bring-up with a software commit yet
    * - DR-8
      - high
      - Switching the CDR from manual code 40 to loop mode with ``theta`` at 0 steps the code
@@ -100,19 +100,19 @@ First review
        timer.
      - A frequency aid in the acquisition gear steps ``f`` on detected cycle slips, with an
        acquisition timer of 8,192 cycles.
-     - ``make test``: ``sr160_cdr_sr_p100ppm`` to ``sr160_cdr_sr_m300ppm``,
-       ``sr160_cdr_sr_p200_sj``, ``sr160_cdr_sr_m200_sj`` and the LR set (lock from codes 0
-       and 64 within 8,192 cycles), not yet run in full: from code 0 at +300 ppm the SR
-       loop locked in 6,184 cycles; bring-up within 2^15 cycles is not yet covered, the
-       sequencer is not built
+     - ``make test``: ``*160_cdr_*_p100ppm`` to ``*160_cdr_*_m300ppm`` (lock from codes 0
+       and 64 within 8,192 cycles, worst 7,220 in both variants); with 0.1 UI jitter at
+       ±200 ppm lock comes at 8,216 cycles (``*_200_sj``, known failures); bring-up within
+       2^15 cycles is not yet covered
    * - DR-12
      - medium
      - At LANES = 16 the LR FFE and the MLSE each exceed the 40,000 cells that the layout
        flow takes in one run.
-     - Layout runs unit by unit: the FFE as window and lane slices, the MLSE as front end and
-       back end.
-     - ``make timing`` synthesizes and times the lane slice and the MLSE halves alone;
-       ``make pnr`` is not built yet
+     - Layout runs unit by unit: the FFE as window and lane slices, the MLSE as a chunk's
+       branch metrics, half a chunk's product tree, and a sub-block's forward, backward and
+       decision units.
+     - ``make timing`` synthesizes and times the lane slice and every MLSE unit alone (each
+       MLSE unit at most 37,206 cells); ``make pnr`` is not built yet
 
 Second review
 -------------
@@ -147,7 +147,8 @@ Second review
        frequency drifts slowly, so lock is reported on garbage data.
      - Slips are detected in both gears, lock needs windows free of slips and a window with
        ``lol_slips`` slips or more is bad.
-     - not yet covered by an RTL test; the rule is built in the clock recovery and checked in the reference model's self-test (``make test``: ``ref_selftest``)
+     - ``make test``: ``sr160_cdr_sr_step`` (no judged window with a slip has lock high);
+       ``ref_selftest``
    * - SR-4
      - high
      - Disabled FFE taps wind up to their bounds and break the link when a SHAPE commit
@@ -163,7 +164,8 @@ Second review
        aborted, so the correction can never be applied.
      - Software commits are granted in fail as in idle, and one still waiting is aborted
        when a start command leaves fail.
-     - not yet covered: the rule is in the specification, the sequencer is not built
+     - partly: the grant in fail and the abort on a start from fail are built and checked by
+       the assertions of ``stg_seq_chk``; no test drives it yet
    * - SR-6
      - medium
      - On metric ties the per-symbol argmin of the MLSE mixes two tied paths into a sequence
@@ -191,7 +193,8 @@ Review of the clock recovery revision
        locked, and a commit granted in tracking can flip in the middle of re-acquisition.
      - Grant in idle, tracking and fail, and abort every software commit that has not
        flipped when the sequencer leaves one of these states, including a start from fail.
-     - not yet covered: the sequencer is not built
+     - partly: built and checked by the assertions of ``stg_seq_chk``; no top-level test
+       of loss of lock with a software commit waiting yet
    * - DR-14
      - medium
      - Counting passages per open run misses a single slip while locked, because the run
@@ -201,9 +204,9 @@ Review of the clock recovery revision
        the one after entered on the other, an excursion otherwise. The same count drives
        the frequency aid and loss of lock.
      - ``make test``: ``sr160_cdr_sr_slip``, ``lr160_cdr_lr_slip`` (the channel phase
-       moves by one UI in each direction in the tracking gear). In SR each move gave one
-       slip of the right direction and the first ended lock; the test still fails on the
-       relock after it, see the known failures
+       moves by one UI in each direction in the tracking gear). Each move gives one slip of
+       the right direction and ends lock; the tests fail on the relock in the tracking gear,
+       see the known failures. ``cdr_*32_slip`` in the clock-recovery unit testbench
    * - DR-15
      - high
      - A fixed half-UI kick out of a false lock lands on the second false zero when the
@@ -211,22 +214,25 @@ Review of the clock recovery revision
        eye also counts as a passage and blocks both lock and escape.
      - A ramp moves ``theta`` while the eye stays closed and stops at the first open block
        it can have caused. Slips are masked during the ramp and for one loop delay after.
-     - ``make test``: ``sr160_cdr_sr_0ppm``, ``lr160_cdr_lr_0ppm`` (lock from eight start
-       codes); escape from each false zero in the clock-recovery unit testbench is not
-       listed here
+     - ``make test``: ``cdr_sr32_escape``, ``cdr_lr32_escape`` (escape from each stable false
+       zero of the phase sweep), ``sr160_cdr_sr_0ppm``, ``lr160_cdr_lr_0ppm`` (lock from
+       eight start codes, worst 4,184 cycles)
    * - DR-16
      - medium
      - Loss of signal goes straight back to acquisition with frozen levels and no AGC. A
        partner that returns 2 dB weaker leaves the eye closed and re-acquisition fails.
      - Loss of signal returns to waiting for the signal, then the AGC, then acquisition
        with the frozen taps; timers, ``f`` and a ramp hold while the signal is away.
-     - not yet covered: the sequencer is not built. ``sr160_agc_sr``, ``lr160_agc_lr``
-       and ``sr160_sigdet_sr``, ``lr160_sigdet_lr`` cover the AGC and signal detect alone
+     - partly: the sequencer's path through WAIT_SIGNAL and AGC with ``cdr_hold`` is built
+       and checked by assertions, but no test drives it yet. ``sr160_agc_sr``,
+       ``lr160_agc_lr`` and ``sr160_sigdet_sr``, ``lr160_sigdet_lr`` cover the AGC and
+       signal detect alone
    * - DR-17
      - low
      - An escape kick that runs across a gear flip adds up to one code per cycle to a
        proportional step of one code, a step of two beyond the frequency path.
      - The ramp is added inside the ``pmax`` clamp, and a flip or manual mode ends it.
      - the testbench checks the step bound on every cycle of every closed-loop run,
-       ramps and the gear shifts of ``*_cdr_*_wrap`` included; a gear shift that meets a
-       ramp is not forced at the top level, so that case is not yet covered
+       ramps and the gear shifts of ``*_cdr_*_wrap`` included; ``cdr_sr32_gear_ramp`` and
+       ``cdr_lr32_gear_ramp`` force a gear shift onto a ramp in the unit testbench, with the
+       step bound asserted on every cycle

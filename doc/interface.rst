@@ -349,9 +349,9 @@ is the sum of ``m`` over the window. Then:
 * signal detect is set if ``mean >= sd_assert`` and cleared if ``mean < sd_deassert``,
   otherwise it holds; when both conditions hold, set wins. It resets to 0. Its falling edge is the loss-of-signal event.
 
-The sequencer drives ``agc_run`` so that the gain moves only in its AGC and tracking
-states; the core ties it to 1 until the sequencer is built. Signal detect does not depend
-on ``agc_run``. The default window of 64 cycles lets the AGC close an error of 16 codes
+The sequencer drives ``agc_run`` (see `Bring-up sequencer`_), so that under its control
+the gain moves only in its AGC and tracking states. Signal detect does not depend on
+``agc_run``. The default window of 64 cycles lets the AGC close an error of 16 codes
 (4 dB) within 1,024 cycles, inside ``t_agc``.
 
 The window counter advances once per cycle with the block at the trim output and starts
@@ -499,7 +499,7 @@ The loop takes in a block when it is valid and the input ``cdr_hold`` is 0 on th
 the block is at the loop filter input. ``pd_in = pd_sum`` for a block taken in and 0
 otherwise. While ``cdr_hold`` is 1, ``theta`` therefore keeps moving by ``f``, and ``f``,
 the eye state, the run classifier, the lock window and an escape ramp all hold. The
-sequencer drives ``cdr_hold``. The core ties it to 0 until the sequencer is built.
+sequencer drives ``cdr_hold`` and raises it only while it waits for a signal.
 
 Loop filter
 ~~~~~~~~~~~
@@ -748,8 +748,8 @@ when all of the following hold, and is otherwise spent without a write:
 * the coefficient is not held. A tap with ``j >= N`` is never held: its visit writes the
   value 0, whatever ``hold_tap[j]``.
 
-``adapt_run`` is an input of the engine from the bring-up sequencer; until the sequencer
-is built it is tied to 1. Every coefficient is therefore visited once every NC valid
+``adapt_run`` is an input of the engine from the bring-up sequencer (see `Bring-up
+sequencer`_). Every coefficient is therefore visited once every NC valid
 blocks (29 in LR, 13 in SR), and a held coefficient keeps its slot.
 
 Correlation
@@ -892,9 +892,8 @@ A software commit runs as follows.
 3. The DSP side arms, sees the request and asks the sequencer for a grant. The sequencer
    grants software commits in idle, tracking and fail, and never while one of its own
    commits is outstanding. A software commit that is still waiting for its flip when the
-   sequencer leaves idle or tracking, enters fail, or leaves fail on a start command ends
-   as aborted; ``sw_abort`` aborts every software commit still waiting for its grant or its
-   flip. Until the sequencer is built, every commit is granted at once.
+   sequencer leaves idle, tracking or fail ends as aborted; ``sw_abort`` aborts every
+   software commit still waiting for its grant or its flip (see `Bring-up sequencer`_).
 4. After the grant, the DSP side copies the masked groups into the free set in one cycle
    and waits ``COPY_WAIT`` = 4 cycles, longer than the reset-flag synchronizer. An APB
    reset that overlapped the copy is seen within this wait and cancels the commit.

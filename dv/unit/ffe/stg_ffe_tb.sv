@@ -246,7 +246,10 @@ module stg_ffe_tb;
       for (int main = 0; main < TAPS; main++) begin
         tag = !tag;
         write_set(tag, random_set(ntap, main, 5));
-        for (int block = 0; block < SEGMENT; block++) random_cycle(1'b0, 3, 5, tag);
+        // The last blocks of a segment are valid, so that every shape is checked at least once
+        for (int block = 0; block < SEGMENT; block++) begin
+          random_cycle(1'b0, (block < SEGMENT - 2 * SPAN - 1) ? 3 : 0, 5, tag);
+        end
       end
     end
     drain(tag);
