@@ -138,20 +138,7 @@ package stg_tb_pkg;
       precoder_state = 0;
       user_position = 0;
       errors_sent = 0;
-      case (pattern)
-        PATTERN_PRBS7: begin
-          prbs_length = 7;
-          prbs_tap = 6;
-        end
-        PATTERN_PRBS15: begin
-          prbs_length = 15;
-          prbs_tap = 14;
-        end
-        default: begin
-          prbs_length = 31;
-          prbs_tap = 28;
-        end
-      endcase
+      select_recurrence(pattern);
       // A small seed would start the LFSR in a long run of zeros
       lfsr = 31'(rng.next64());
       lfsr &= (31'h7fff_ffff >> (31 - prbs_length));
@@ -167,6 +154,24 @@ package stg_tb_pkg;
       fir_main = main;
       window.delete();
       for (int i = 0; i < taps.size() - 1 - main; i++) window.push_back(0.0);
+    endfunction
+
+    // Length and tap of the PRBS recurrence of a pattern; PRBS31 serves the random pattern too
+    local function void select_recurrence(pattern_e kind);
+      case (kind)
+        PATTERN_PRBS7: begin
+          prbs_length = 7;
+          prbs_tap = 6;
+        end
+        PATTERN_PRBS15: begin
+          prbs_length = 15;
+          prbs_tap = 14;
+        end
+        default: begin
+          prbs_length = 31;
+          prbs_tap = 28;
+        end
+      endcase
     endfunction
 
     // b(k) = b(k - length) ^ b(k - tap)
@@ -204,20 +209,7 @@ package stg_tb_pkg;
     // symbol numbering, and with it the PCS sink's alignment, carries on
     function void set_pattern(pattern_e kind);
       pattern = kind;
-      case (kind)
-        PATTERN_PRBS7: begin
-          prbs_length = 7;
-          prbs_tap = 6;
-        end
-        PATTERN_PRBS15: begin
-          prbs_length = 15;
-          prbs_tap = 14;
-        end
-        default: begin
-          prbs_length = 31;
-          prbs_tap = 28;
-        end
-      endcase
+      select_recurrence(kind);
       if ((lfsr & (31'h7fff_ffff >> (31 - prbs_length))) == 0) lfsr[0] = 1'b1;
     endfunction
 
