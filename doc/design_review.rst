@@ -49,7 +49,16 @@ First review
        carries the reliability flag.
      - The output flag is the symbol's own flag OR the previous symbol's, carried across
        blocks.
-     - the decode checker recomputes the OR rule on every cycle of the LR top-level runs (``make test``: ``lr32_valid_drop_lr_mlse_precode``); a precoded run with forced error events is not written yet
+     - ``make test``: ``lr32_mlse_precode_noise_lr``, ``lr160_mlse_precode_noise_lr``
+       (precoding and the MLSE on, noise of 3.25 codes rms, 320,000 symbols). At 32 lanes
+       474 symbols are wrong and 322 of them carry the flag, 156 only through the previous
+       symbol's flag (4 of these across a block boundary). At 160 lanes 448 are wrong, 324
+       flagged and 154 flagged through the previous symbol (2 across a boundary). The wrong
+       symbols without a flag (152 and 124) all follow MLSE decisions that were not flagged
+       themselves, which the threshold rule allows at the default ``mlse_rel_thr`` of 8.
+       ``rx_reliability`` follows the OR rule on every symbol and equals the reference
+       model on every cycle. The decode checker also recomputes the rule on every cycle of
+       the LR top-level runs (``lr32_valid_drop_lr_mlse_precode``).
    * - DR-5
      - medium
      - A sign-sum offset tracker finds the median, which does not move while a small slice
