@@ -173,10 +173,14 @@ endtask
 
 // A ramp of several UI: one classified slip ends lock, and with noise on the detector sums a
 // single slip is not always classified
-localparam int FORCED_SLIPS = 3;
+function automatic int forced_slips();
+  int count;
+  if ($value$plusargs("forced_slips=%d", count)) return count;
+  return 3;
+endfunction
 
 task automatic force_loss_of_lock(real direction);
-  repeat (FORCED_SLIPS) force_slip(direction);
+  repeat (forced_slips()) force_slip(direction);
 endtask
 
 // BRING-UP
@@ -406,6 +410,8 @@ task automatic test_inservice_abort(variant_e variant);
   longint              raised;
   longint              ended;
   longint              took;
+  longint              lock_lost;
+  longint              left_track;
   logic         [31:0] status;
   seq_view_t           view;
   if (!needs(variant)) return;
@@ -436,10 +442,22 @@ task automatic test_inservice_abort(variant_e variant);
   expect_that(status[0], "the COEF commit is in flight");
   force_loss_of_lock(1.0);
 
-  wait_commit_end(REACQUIRE_LIMIT, status);
+  // Snapshots while the commit waits show when lock fell and the sequencer left TRACK
+  lock_lost = -1;
+  left_track = -1;
+  do begin
+    seq_read(view);
+    if (!view.lock && lock_lost < 0) lock_lost = cycle;
+    if (view.state != SEQ_TRACK && left_track < 0) left_track = cycle;
+    reg_read(REG_COMMIT_STATUS, status);
+  end while (status[0] && cycle - raised < REACQUIRE_LIMIT);
+  expect_that(!status[0], "the COEF commit ends");
   ended = cycle;
-  $display("COEF commit raised on cycle %0d, its flip due on edge %0d, ended on cycle %0d with result %0d, %0d flips meanwhile",
-           raised, boundary, ended, status[2:1], flips_seen - flips);
+  $display("COEF commit raised on cycle %0d, its flip due on edge %0d; lock low seen on cycle %0d, TRACK left (state %0d) seen on cycle %0d; the commit ended on cycle %0d with result %0d, %0d flips meanwhile",
+           raised, boundary, lock_lost, view.state, left_track, ended, status[2:1],
+           flips_seen - flips);
+  expect_that(left_track >= 0 && left_track < boundary, $sformatf(
+              "the sequencer left TRACK before the flip was due (seen on cycle %0d)", left_track));
   expect_that(status[2:1] == RESULT_ABORTED, $sformatf("commit ended with %0d, expected aborted",
                                                        status[2:1]));
   expect_that(ended < boundary, "the commit ended before its flip was due");
@@ -460,7 +478,7 @@ task automatic test_inservice_abort(variant_e variant);
               "%0d flips after the COMMIT, expected the two gear commits", flips_seen - flips));
   expect_that(sink.aligned && sink.slips > slips, $sformatf(
               "%0d symbol slips at the sink for the forced ramp of %0d UI", sink.slips - slips,
-              FORCED_SLIPS));
+              forced_slips()));
 
   // The taps in force are still the committed ones
   steady_errors(errors);
