@@ -956,6 +956,30 @@ Where requests meet
      - the read returns the count before or after the update; the order is free and no
        update is lost
 
+Error rate across a commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit made under traffic keeps the output at one constant delay to the transmitted
+symbols, keeps every ``pi_code`` step within the phase-code step bound, and may at most
+double the symbol error rate for the 1,000 cycles that follow it. We judge the last rule
+with the following statistic.
+
+* The line carries PRBS31 at zero ppm with white noise at the ADC input, 3.5 codes rms in
+  SR and 3.2 in LR, which gives a symbol error rate near 1e-3 (about 160 errors per 1,000
+  cycles at 160 lanes), so that every window holds enough errors to compare. ``eye_thr`` is
+  raised to 24 (SR) and 18 (LR) for this noise. At the default of 12 an open eye reads
+  closed on a few percent of blocks, and the run classifier then finds slips that did not
+  happen (the SR loop slipped continuously at 32 lanes).
+* The reference window is the 2,000 cycles of output that end when COMMIT is written, and
+  it must hold at least 50 errors.
+* The checked window is the 1,000 cycles of output that start with the first block of the
+  new set, captured on the flip edge.
+* The checked window may hold no more symbol errors than the reference window, which is
+  twice the reference rate.
+* A commit of the MLSE enable or of alpha changes the detector's steady state, so its
+  reference is the larger of the window before the commit and the 2,000 cycles after the
+  checked window.
+
 Interrupts
 ~~~~~~~~~~
 
