@@ -69,10 +69,10 @@ First review
        sequencer's own commits cannot start and bring-up times out with the banks locked.
      - Grant before copy, never a software and a sequencer commit outstanding together,
        and a waiting software commit is aborted when the sequencer changes state.
-     - ``make test``: ``sr160_inservice_order_sr`` (a GEAR commit raised during
-       re-acquisition, once while REACQUIRE's commit is pending and once in its drain, flips
-       one epoch after TRACK's commit and stays in force); the assertions of
-       ``stg_seq_chk`` in every top-level test
+     - ``make test``: ``sr160_inservice_order_sr``, ``lr160_inservice_order_lr`` (a GEAR
+       commit raised during re-acquisition, once while REACQUIRE's commit is pending and
+       once in its drain, flips one epoch after TRACK's commit and stays in force); the
+       assertions of ``stg_seq_chk`` in every top-level test
    * - DR-8
      - high
      - Switching the CDR from manual code 40 to loop mode with ``theta`` at 0 steps the code
@@ -194,11 +194,12 @@ Review of the clock recovery revision
        locked, and a commit granted in tracking can flip in the middle of re-acquisition.
      - Grant in idle, tracking and fail, and abort every software commit that has not
        flipped when the sequencer leaves one of these states, including a start from fail.
-     - ``make test``: ``sr160_inservice_abort_sr`` (a COEF commit granted in TRACK under a
-       2,048-cycle epoch ends as aborted when a forced slip ends lock before its flip;
-       re-acquisition flips only the two gear commits, and the error rate after it shows
-       the old taps); the assertions of ``stg_seq_chk``. The adaptation engine is frozen in
-       these tests, so the hold of adapted taps in REACQUIRE is not observed
+     - ``make test``: ``sr160_inservice_abort_sr``, ``lr160_inservice_abort_lr`` (a COEF
+       commit granted in TRACK under a 2,048-cycle epoch ends as aborted when a forced slip
+       ends lock before its flip; re-acquisition flips only the two gear commits, and the
+       error rate after it shows the old taps); the assertions of ``stg_seq_chk``. The
+       adaptation engine is frozen in these tests, so the hold of adapted taps in REACQUIRE
+       is not observed
    * - DR-14
      - medium
      - Counting passages per open run misses a single slip while locked, because the run

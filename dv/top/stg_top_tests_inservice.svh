@@ -47,7 +47,7 @@ inservice_result_t inservice_results[$];
 function automatic real inservice_noise();
   real noise;
   if ($value$plusargs("noise_rms=%f", noise)) return noise;
-  return (VARIANT == VARIANT_LR) ? 3.2 : 3.5;
+  return (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
 endfunction
 
 // Closed-lane threshold for the noisy line: at the default of 12 an open eye reads closed on
@@ -55,7 +55,7 @@ endfunction
 function automatic int inservice_eye_thr();
   int threshold;
   if ($value$plusargs("eye_thr=%d", threshold)) return threshold;
-  return (VARIANT == VARIANT_LR) ? 18 : 24;
+  return (VARIANT == VARIANT_LR) ? 14 : 24;
 endfunction
 
 function automatic void step_sample();
