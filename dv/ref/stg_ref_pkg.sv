@@ -999,6 +999,10 @@ package stg_ref_pkg;
 
 `include "stg_ref_adapt.svh"
 
+  // BRING-UP SEQUENCER
+
+`include "stg_ref_seq.svh"
+
   // TOP-LEVEL MODEL
 
   localparam int STATUS_HISTORY = 1024;  // edges of status kept for snapshot checks
@@ -1137,7 +1141,8 @@ package stg_ref_pkg;
     int slip_count;
     string errors[$];
 
-    // Inputs the sequencer will drive, as seen on the cycle they are used
+    // Sequencer and the inputs it drives, as seen on the cycle they are used
+    stg_ref_seq seq;
     bit cdr_hold;
     bit agc_run;
 
@@ -1155,6 +1160,7 @@ package stg_ref_pkg;
 
     function new();
       mon  = new();
+      seq  = new(VARIANT);
       idle = new(LANES);
       strict_epoch = 1'b1;
       cdr_hold = 1'b0;
@@ -1211,6 +1217,7 @@ package stg_ref_pkg;
       exp_lock = 1'b0;
       exp_signal_detect = 1'b0;
       mon.dsp_reset();
+      seq.reset();
     endfunction
 
     function void apb_reset();
@@ -1279,11 +1286,27 @@ package stg_ref_pkg;
 
     function void apply_flip();
       bit tag;
+      bit sequencer;
       int epoch_bits;
+      set_t fresh;
+      group_mask_t mask;
       tag = !work_tag;
       epoch_bits = (int'(sets[work_tag].ctrl.epoch_log2) > EPOCH_MIN) ?
           int'(sets[work_tag].ctrl.epoch_log2) : EPOCH_MIN;
-      if (!pending) errors.push_back($sformatf("block %0d: flip without a pending commit", index));
+
+      // A sequencer request and a granted software commit are never outstanding together
+      sequencer = seq.owns_flip(index);
+      fresh = pending_set;
+      mask = pending_mask;
+      if (sequencer) begin
+        seq.flip_at = index;
+        seq.commit_set(sets[work_tag], fresh, mask);
+      end else if (!pending) begin
+        errors.push_back($sformatf("block %0d: flip without a pending commit", index));
+      end else if (!seq.sw_granted || !seq_abort_state(seq.cycle_state) || seq.abort_edge == index) begin
+        errors.push_back($sformatf("block %0d: software flip without a grant, sequencer in %s", index,
+                                   seq.cycle_state.name()));
+      end
       if (index - last_tag_block[tag] < LAT_DATA) begin
         errors.push_back($sformatf(
                          "block %0d: flip while block %0d of tag %0d is in flight",
@@ -1296,9 +1319,9 @@ package stg_ref_pkg;
         errors.push_back(
             $sformatf("block %0d: flip off an epoch boundary of 2^%0d cycles", index, epoch_bits));
       end
-      sets[tag] = pending ? set_merge(sets[work_tag], pending_set, pending_mask) : sets[work_tag];
+      sets[tag] = (sequencer || pending) ? set_merge(sets[work_tag], fresh, mask) : sets[work_tag];
       work_tag  = tag;
-      pending   = 1'b0;
+      if (!sequencer) pending = 1'b0;
       adapt.flip();
       flip_edge = index;
       flip_set  = sets[tag];
@@ -1583,6 +1606,12 @@ package stg_ref_pkg;
                        logic flip);
       stg_ref_block block;
       longint number;
+
+      // Sequencer outputs of this cycle, then its state after the edge
+      agc_run = seq.agc_run();
+      adapt_run = seq.adapt_run();
+      cdr_hold = seq.cdr_hold();
+      seq.step(index, agc.signal_detect, lock.lock, sets[work_tag].ctrl, pending);
       if (flip) apply_flip();
       number = index;
       index++;
