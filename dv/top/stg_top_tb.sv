@@ -490,17 +490,20 @@ module stg_top_tb;
   `include "stg_top_tests_cdr.svh"
   `include "stg_top_tests_adapt.svh"
   `include "stg_top_tests_mon.svh"
+  `include "stg_top_tests_seq.svh"
 
   // RUN
 
   initial begin
+    bit seq_found;
     apb.presetn = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sr_prbs31";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace_loop = $test$plusargs("trace_loop");
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
-    run_test(test_name);
+    run_seq_test(test_name, seq_found);
+    if (!seq_found) run_test(test_name);
     finish_test();
   end
 
