@@ -164,8 +164,10 @@ Second review
        aborted, so the correction can never be applied.
      - Software commits are granted in fail as in idle, and one still waiting is aborted
        when a start command leaves fail.
-     - partly: the grant in fail and the abort on a start from fail are built and checked by
-       the assertions of ``stg_seq_chk``; no test drives it yet
+     - partly: ``make test``: ``sr160_seq_fail_sr``, ``lr160_seq_fail_lr`` (a CTRL commit in
+       fail is granted and done, and the next start uses its longer ``t_sigdet``); the abort of
+       a commit still waiting when a start leaves fail is checked only by the assertions of
+       ``stg_seq_chk``
    * - SR-6
      - medium
      - On metric ties the per-symbol argmin of the MLSE mixes two tied paths into a sequence
@@ -223,10 +225,13 @@ Review of the clock recovery revision
        partner that returns 2 dB weaker leaves the eye closed and re-acquisition fails.
      - Loss of signal returns to waiting for the signal, then the AGC, then acquisition
        with the frozen taps; timers, ``f`` and a ramp hold while the signal is away.
-     - partly: the sequencer's path through WAIT_SIGNAL and AGC with ``cdr_hold`` is built
-       and checked by assertions, but no test drives it yet. ``sr160_agc_sr``,
-       ``lr160_agc_lr`` and ``sr160_sigdet_sr``, ``lr160_sigdet_lr`` cover the AGC and
-       signal detect alone
+     - partly: ``make test``: ``sr160_seq_los_sr``, ``lr160_seq_los_lr`` (signal lost halfway
+       through FFE and again in TRACK, returning 2 dB weaker each time). Snapshots show
+       WAIT_SIGNAL and then AGC, the taps and levels are unchanged until the loop locks again,
+       the gain rises and the link is back in TRACK with error-free PRBS31 (SR: 20,576 cycles
+       from signal detect after the loss in FFE, 2,464 after the loss in TRACK). The tests
+       fail on the reference-model comparison, because ``cdr_hold`` releases the loop one cycle
+       after the sequencer leaves WAIT_SIGNAL (see the known failures)
    * - DR-17
      - low
      - An escape kick that runs across a gear flip adds up to one code per cycle to a
