@@ -84,9 +84,6 @@ class stg_ref_seq;
   int fail_events;
   int aborts;
   longint abort_edge;  // edge that ends the last sw_abort cycle
-  int commits;
-  longint last_done_edge;
-  longint last_fail_edge;
   longint state_edges[seq_state_e];  // last entry edge of each state
   seq_snap_t history[longint];  // keyed like the model's status
 
@@ -126,9 +123,6 @@ class stg_ref_seq;
     fail_events = 0;
     aborts = 0;
     abort_edge = -1;
-    commits = 0;
-    last_done_edge = -1;
-    last_fail_edge = -1;
     state_edges.delete();
     history.delete();
     sw_granted = 1'b0;
@@ -215,10 +209,7 @@ class stg_ref_seq;
     want = seq_commit_of(next) != SEQ_COMMIT_NONE;
     state_edges[next] = at;
     if (next == SEQ_WAIT_SIGNAL || next == SEQ_FAIL) counting = 1'b0;
-    if (next == SEQ_FAIL) begin
-      fail_events++;
-      last_fail_edge = at;
-    end
+    if (next == SEQ_FAIL) fail_events++;
   endfunction
 
   // Edge number ends the cycle in which signal_detect and lock are the register values after the
@@ -254,7 +245,6 @@ class stg_ref_seq;
       raised = 1'b0;
       own = 1'b0;
       released_edge = at;
-      commits++;
     end
 
     // Next state: loss of signal, then loss of lock, then the state's own progress
@@ -298,7 +288,6 @@ class stg_ref_seq;
     if (state == SEQ_TRACK && own_done && next == SEQ_TRACK) begin
       trained = 1'b1;
       done_events++;
-      last_done_edge = at;
       if (counting) begin
         bringup  = (at - leave_edge > BRINGUP_MAX) ? BRINGUP_MAX : at - leave_edge;
         counting = 1'b0;
@@ -330,11 +319,5 @@ class stg_ref_seq;
     void'(past_states.pop_front());
     history[at+1] = '{state: 4'(state), bringup: BRINGUP_W'(bringup)};
     if (history.exists(at + 1 - SEQ_HISTORY)) history.delete(at + 1 - SEQ_HISTORY);
-  endfunction
-
-  function string state_name(int code);
-    seq_state_e named;
-    named = seq_state_e'(code);
-    return named.name();
   endfunction
 endclass
