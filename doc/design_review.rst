@@ -228,8 +228,9 @@ Review of the clock recovery revision
      - partly: ``make test``: ``sr160_seq_los_sr``, ``lr160_seq_los_lr`` (signal lost halfway
        through FFE and again in TRACK, returning 2 dB weaker each time). Snapshots show
        WAIT_SIGNAL and then AGC, the taps and levels are unchanged until the loop locks again,
-       the gain rises and the link is back in TRACK with error-free PRBS31 (SR: 20,576 cycles
-       from signal detect after the loss in FFE, 2,464 after the loss in TRACK). The tests
+       the gain rises and the link is back in TRACK with error-free PRBS31, 20,576 (SR) and
+       22,880 (LR) cycles from signal detect after the loss in FFE and 2,464 after the loss in
+       TRACK. The tests
        fail on the reference-model comparison, because ``cdr_hold`` releases the loop one cycle
        after the sequencer leaves WAIT_SIGNAL (see the known failures)
    * - DR-17
