@@ -230,9 +230,8 @@ Review of the clock recovery revision
        WAIT_SIGNAL and then AGC, the taps and levels are unchanged until the loop locks again,
        the gain rises and the link is back in TRACK with error-free PRBS31, 20,576 (SR) and
        22,880 (LR) cycles from signal detect after the loss in FFE and 2,464 after the loss in
-       TRACK. The tests
-       fail on the reference-model comparison, because ``cdr_hold`` releases the loop one cycle
-       after the sequencer leaves WAIT_SIGNAL (see the known failures)
+       TRACK. The tests fail on the reference-model comparison, because ``cdr_hold`` releases
+       the loop one cycle after the sequencer leaves WAIT_SIGNAL (see the known failures)
    * - DR-17
      - low
      - An escape kick that runs across a gear flip adds up to one code per cycle to a
