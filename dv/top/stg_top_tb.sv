@@ -492,6 +492,7 @@ module stg_top_tb;
   `include "stg_top_tests_mon.svh"
   `include "stg_top_tests_mlse.svh"
   `include "stg_top_tests_inservice.svh"
+  `include "stg_top_tests_seq.svh"
 
   // RUN
 
@@ -503,7 +504,8 @@ module stg_top_tb;
     trace_loop = $test$plusargs("trace_loop");
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
-    run_inservice_test(test_name, found);
+    run_seq_test(test_name, found);
+    if (!found) run_inservice_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
