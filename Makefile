@@ -22,7 +22,7 @@ VFLAGS := --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial 
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE \
 	--error-limit 20
 
-.PHONY: all lint elab test mutants timing clean
+.PHONY: all lint elab test mutants timing synth clean
 
 all: lint elab test
 
@@ -91,6 +91,10 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# UNIT SYNTHESIS AND TIMING (outside CI)
+# UNIT AND FULL-SIZE SYNTHESIS AND TIMING (outside CI)
 timing:
 	BUILD=$(BUILD) syn/unit_timing.sh
+
+SYNTH_LANES ?= 160
+synth:
+	BUILD=$(BUILD) LANES=$(SYNTH_LANES) syn/synth.sh

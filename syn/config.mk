@@ -1,14 +1,32 @@
-# One flow config for every unit run; DESIGN_NAME, SYN_LANES and SYN_VARIANT come from the environment
+# One flow config for the unit and full-size runs; DESIGN_NAME, SYN_LANES and SYN_VARIANT come from the environment
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)_$(SYN_VARIANT)_$(SYN_LANES)
 export SYN_ROOT := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
-export VERILOG_FILES = $(addprefix $(SYN_ROOT)../,$(shell cat $(SYN_ROOT)../rtl/stg_pam4rx_$(SYN_VARIANT).f))
-export SDC_FILE = $(SYN_ROOT)constraint.sdc
+# The histogram RAM is mapped onto a register file macro by the wrapper in syn, and units
+# with interface ports are synthesized through their flat-port views in syn/units
+export SYN_SOURCES = $(addprefix $(SYN_ROOT)../,$(shell sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' $(SYN_ROOT)../rtl/stg_pam4rx_$(SYN_VARIANT).f)) \
+	$(wildcard $(SYN_ROOT)units/*.sv)
+export SYN_MACRO_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+export ADDITIONAL_LIBS = $(SYN_MACRO_LIBS)
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
+
+# A full-size run reads the netlist that syn/synth_elab.tcl elaborated with slang. Its
+# parameters are applied, and the Yosys reader keeps its module names, which slang would
+# extend with instance paths.
+ifdef SYN_ELABORATED
+export VERILOG_FILES = $(SYN_ELABORATED)
+export SYNTH_KEEP_MODULES = $(SYN_KEEP_MODULES)
+export SYNTH_HDL_FRONTEND =
+else
+export VERILOG_FILES = $(SYN_SOURCES)
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
 export SYNTH_HDL_FRONTEND = slang
+endif
+
+export SDC_FILE = $(SYN_ROOT)constraint.sdc
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
-export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
 export ADDER_MAP_FILE :=
 
 export CORNER = WC

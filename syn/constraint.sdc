@@ -1,27 +1,69 @@
-# DSP clock 332.03 MHz; ASAP7 time unit is the picosecond
-set period 3012
+# DSP clock 332.03 MHz and APB clock 200 MHz; ASAP7 time unit is the picosecond
+set clk_period 3012
+set pclk_period 5000
+
+# CLOCKS
 set clock_port [get_ports -quiet clk_dsp]
 if {[llength $clock_port] > 0} {
-  create_clock -name clk_dsp -period $period $clock_port
+  create_clock -name clk_dsp -period $clk_period $clock_port
 } else {
   # Combinational units are timed between virtual registers
-  create_clock -name clk_dsp -period $period
+  create_clock -name clk_dsp -period $clk_period
 }
-
-set data_inputs {}
-foreach port [all_inputs] {
-  if {[lsearch -exact {clk_dsp pclk} [get_full_name $port]] < 0} {
-    lappend data_inputs $port
-  }
-}
-set_input_delay -clock clk_dsp -max 300 $data_inputs
-set_input_delay -clock clk_dsp -min 20 $data_inputs
-set_output_delay -clock clk_dsp -max 300 [all_outputs]
-set_output_delay -clock clk_dsp -min 20 [all_outputs]
-
 set pclk_port [get_ports -quiet pclk]
 if {[llength $pclk_port] > 0} {
-  create_clock -name pclk -period 5000 $pclk_port
-  # The domains meet only in the synchronizer cells
-  set_clock_groups -asynchronous -group clk_dsp -group pclk
+  create_clock -name pclk -period $pclk_period $pclk_port
+}
+
+# PORT DELAYS
+# The APB ports and irq belong to pclk, every other port to clk_dsp. Delays are 10 percent
+# of the period for setup and 20 ps for hold.
+set apb_names {presetn paddr* psel penable pwrite pwdata* pstrb* pprot* prdata* pready pslverr irq}
+set apb_inputs {}
+set apb_outputs {}
+if {[llength $pclk_port] > 0} {
+  foreach name $apb_names {
+    foreach port [get_ports -quiet $name] {
+      if {[get_property $port direction] eq "input"} {
+        lappend apb_inputs $port
+      } else {
+        lappend apb_outputs $port
+      }
+    }
+  }
+}
+set dsp_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact {clk_dsp pclk} [get_full_name $port]] < 0 && [lsearch $apb_inputs $port] < 0} {
+    lappend dsp_inputs $port
+  }
+}
+set dsp_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch $apb_outputs $port] < 0} {
+    lappend dsp_outputs $port
+  }
+}
+
+set_input_delay -clock clk_dsp -max [expr {$clk_period / 10}] $dsp_inputs
+set_input_delay -clock clk_dsp -min 20 $dsp_inputs
+set_output_delay -clock clk_dsp -max [expr {$clk_period / 10}] $dsp_outputs
+set_output_delay -clock clk_dsp -min 20 $dsp_outputs
+if {[llength $apb_inputs] > 0} {
+  set_input_delay -clock pclk -max [expr {$pclk_period / 10}] $apb_inputs
+  set_input_delay -clock pclk -min 20 $apb_inputs
+  set_output_delay -clock pclk -max [expr {$pclk_period / 10}] $apb_outputs
+  set_output_delay -clock pclk -min 20 $apb_outputs
+}
+
+# CLOCK DOMAIN CROSSINGS
+# Only synchronizer flops and handshake data meet the other domain. The data is held
+# stable from the request until the acknowledge, which takes at least two destination
+# cycles, so a crossing path is bounded to one DSP period instead of the clock
+# relation, and it has no hold check.
+if {[llength $pclk_port] > 0} {
+  set_max_delay $clk_period -from [get_clocks pclk] -to [get_clocks clk_dsp]
+  set_max_delay $clk_period -from [get_clocks clk_dsp] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk_dsp]
+  set_false_path -hold -from [get_clocks clk_dsp] -to [get_clocks pclk]
 }

@@ -1,0 +1,83 @@
+#!/usr/bin/env bash
+# Synthesizes both variants at full size with the repeated units kept as modules and times them at the slow and fast corners.
+set -u
+root=$(pwd)
+lanes=${LANES:-160}
+work=${BUILD:-build}/synth
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
+libs=$FLOW_HOME/platforms/asap7/lib/NLDM
+macro_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+keep=$(grep -v "^#" syn/keep.txt | tr '\n' ' ')
+summary=$work/synth.txt
+status=0
+
+# Every step runs under a 12 GB address space limit; runtime and peak memory come from time
+ulimit -v 12582912
+measure() {
+  local log=$1
+  shift
+  /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$log.time" "$@" >"$log" 2>&1
+}
+
+: >"$summary"
+for variant in ${VARIANTS:-lr sr}; do
+  top=stg_pam4rx_$variant
+  name=${top}_${variant}_$lanes
+  base=$work/results/asap7/$name/base
+  stat=$work/reports/asap7/$name/base/synth_stat.txt
+  elaborated=$work/$name.elab.v
+  rm -rf "$base" "$work/reports/asap7/$name" "$work/logs/asap7/$name"
+  {
+    echo "== $top, LANES = $lanes"
+  } >>"$summary"
+
+  # ELABORATION
+  SYN_TOP=$top SYN_PARAMS="LANES $lanes" SYN_KEEP="$keep" SYN_OUT=$elaborated \
+    SYN_FILES="$(sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' rtl/$top.f | tr '\n' ' ')" \
+    SYN_MACRO_LIBS=$macro_lib measure "$work/$name.elab.log" yosys -c syn/synth_elab.tcl
+  kept=$(sed -n 's/^kept //p' "$work/$name.elab.log")
+  if [ -z "$kept" ]; then
+    echo "elaboration failed, see $name.elab.log" >>"$summary"
+    status=1
+    continue
+  fi
+
+  # SYNTHESIS
+  (cd "$work" && DESIGN_NAME=$top SYN_VARIANT=$variant SYN_LANES=$lanes \
+    SYN_ELABORATED=$elaborated SYN_KEEP_MODULES="$kept" \
+    measure "$work/$name.synth.log" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    "results/asap7/$name/base/1_2_yosys.v")
+  if [ ! -f "$base/1_2_yosys.v" ]; then
+    echo "synthesis failed, see $name.synth.log" >>"$summary"
+    status=1
+    continue
+  fi
+
+  # TIMING
+  for corner in SS FF; do
+    STA_LIBS="$(ls $libs/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_${corner}_nldm_2*.lib* $libs/asap7sc7p5t_SEQ_RVT_${corner}_nldm_2*.lib | sort -u) $macro_lib" \
+      STA_NETLIST=$base/1_2_yosys.v STA_TOP=$top STA_SDC=$root/syn/constraint.sdc STA_PATHS=20 \
+      measure "$work/$name.sta_$corner.log" sta -exit syn/sta.tcl
+  done
+
+  # REPORT
+  {
+    printf "%-28s %10s %10s %12s\n" module instances cells area_um2
+    awk -f syn/stat_units.awk "$stat"
+    for corner in SS FF; do
+      awk -v corner=$corner '/^setup_wns/ {setup = $2} /^hold_wns/ {hold = $2}
+        END {printf "%s worst setup slack %s ps, worst hold slack %s ps\n", corner, setup == "" ? "missing" : setup, hold == "" ? "missing" : hold}' \
+        "$work/$name.sta_$corner.log"
+      grep "^violation" "$work/$name.sta_$corner.log" | sed "s/^/$corner /"
+    done
+    for step in elab synth sta_SS sta_FF; do
+      printf "%-7s %s\n" "$step" "$(cat "$work/$name.$step.log.time" 2>/dev/null || echo missing)"
+    done
+  } >>"$summary"
+done
+cat "$summary"
+if grep -q -e failed -e missing -e ' -[0-9]' "$summary"; then
+  status=1
+fi
+exit $status
