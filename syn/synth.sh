@@ -9,7 +9,6 @@ work=$(cd "$work" && pwd)
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 keep=$(grep -v "^#" syn/keep.txt | tr '\n' ' ')
-summary=$work/synth.txt
 status=0
 
 # Every step runs under a 12 GB address space limit; runtime and peak memory come from time
@@ -20,17 +19,16 @@ measure() {
   /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$log.time" "$@" >"$log" 2>&1
 }
 
-: >"$summary"
-for variant in ${VARIANTS:-lr sr}; do
+variants=${VARIANTS:-lr sr}
+for variant in $variants; do
   top=stg_pam4rx_$variant
   name=${top}_${variant}_$lanes
+  summary=$work/$name.txt
   base=$work/results/asap7/$name/base
   stat=$work/reports/asap7/$name/base/synth_stat.txt
   elaborated=$work/$name.elab.v
   rm -rf "$base" "$work/reports/asap7/$name" "$work/logs/asap7/$name"
-  {
-    echo "== $top, LANES = $lanes"
-  } >>"$summary"
+  echo "== $top, LANES = $lanes" >"$summary"
 
   # ELABORATION
   SYN_TOP=$top SYN_PARAMS="LANES $lanes" SYN_KEEP="$keep" SYN_OUT=$elaborated \
@@ -76,8 +74,11 @@ for variant in ${VARIANTS:-lr sr}; do
     done
   } >>"$summary"
 done
-cat "$summary"
-if grep -q -e failed -e missing -e ' -[0-9]' "$summary"; then
-  status=1
-fi
+for variant in $variants; do
+  summary=$work/stg_pam4rx_${variant}_${variant}_$lanes.txt
+  cat "$summary"
+  if grep -q -e failed -e missing -e ' -[0-9]' "$summary"; then
+    status=1
+  fi
+done
 exit $status

@@ -56,6 +56,9 @@ yosys read_slang {*}$slang_args --top $top {*}$params {*}$blackboxes
 # ONE MODULE PER PARAMETER SET OF EACH KEPT UNIT
 set kept {}
 foreach module $keep {
+  if {![llength [tee -q -s result.string select -list t:$module]]} {
+    continue
+  }
   set header [header_params $module $files]
   set groups [dict create]
   foreach path [tee -q -s result.string select -list t:$module] {
