@@ -1,0 +1,51 @@
+// Clock recovery with its interfaces opened into flat ports for unit synthesis.
+module stg_cdr_flat
+  import stg_pkg::*;
+#(
+    parameter int unsigned LANES = 160
+) (
+    input  logic                     clk_dsp,
+    input  logic                     rst_dsp_n,
+    input  logic                     dec_valid,
+    input  logic                     dec_tag,
+    input  sym_t        [ LANES-1:0] dec_sym,
+    input  err_t        [ LANES-1:0] dec_err,
+    input  logic        [ LANES-1:0] dec_flag,
+    input  set_t                     set0,
+    input  set_t                     set1,
+    input  logic                     work_tag,
+    input  logic                     cdr_hold,
+    output logic        [  PI_W-1:0] pi_code,
+    output logic                     lock,
+    output logic signed [FREQ_W-1:0] freq,
+    output logic                     slip_late,
+    output logic                     slip_early
+);
+  stg_dec_if #(.LANES(LANES)) in_dec ();
+  stg_set_if sets ();
+
+  assign in_dec.valid = dec_valid;
+  assign in_dec.tag = dec_tag;
+  assign in_dec.sym = dec_sym;
+  assign in_dec.err = dec_err;
+  assign in_dec.flag = dec_flag;
+  assign sets.set0 = set0;
+  assign sets.set1 = set1;
+  assign sets.work_tag = work_tag;
+
+  stg_cdr #(
+      .LANES(LANES)
+  ) u_cdr (
+      .clk_dsp   (clk_dsp),
+      .rst_dsp_n (rst_dsp_n),
+      .in_dec    (in_dec.dst),
+      .sets      (sets.stage),
+      .cdr_hold  (cdr_hold),
+      .pi_code   (pi_code),
+      .lock      (lock),
+      .freq      (freq),
+      .slip_late (slip_late),
+      .slip_early(slip_early)
+  );
+
+endmodule
