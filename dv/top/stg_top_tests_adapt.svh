@@ -90,28 +90,18 @@ endtask
 
 // CONVERGENCE
 
-// Preset taps or a cursor-only FFE, default steps; the learning curve of the mean |e| must reach
-// its steady state within the budget, and the link must then run PRBS31 error-free.
-task automatic test_adapt_converge(variant_e variant, bit cursor_only);
-  stg_taps_file taps = load_taps();
-  longint       start;
-  adapt_stats_t windows       [$];
+// Mean |e| in windows from the flip at start until the budget and the settling run have passed.
+// Returns the cycle after the flip from which every window stays within the margin of the steady
+// state (the windows after the budget), or -1.
+task automatic learning_curve(input longint start, input string label, input set_t first_set,
+                              output longint converged_at);
+  adapt_stats_t windows   [$];
   adapt_stats_t tail;
   real          steady;
   int           converged = -1;
   longint       offset;
-  longint       converged_at;
-  set_t         first_set;
-  if (!needs(variant)) return;
-  watchdog_limit = ADAPT_BUDGET + ADAPT_SETTLE + 3 * prbs_blocks() + 30000;
-  power_on();
-  make_channel(taps, PATTERN_PRBS31, 1'b0);
-  source = SOURCE_CHANNEL;
-  configure_adapt(taps, cursor_only);
-  first_set = model.sets[model.work_tag];
-  start_adapt(8, 8, 8, 0, start);
 
-  // Learning curve from the end of the commit, which is later than the flip
+  // The curve starts at the end of the commit, which is later than the flip
   offset = cycle - start;
   tail = '{default: 0};
   for (int window = 0; window < (ADAPT_BUDGET + ADAPT_SETTLE) / ADAPT_WINDOW; window++) begin
@@ -128,8 +118,8 @@ task automatic test_adapt_converge(variant_e variant, bit cursor_only);
     if (mean_error(windows[window]) > CONVERGED_RATIO * steady + CONVERGED_MARGIN) break;
     converged = window;
   end
-  $display("adaptation from %s: mean |e| %0.2f in the first window, steady %0.2f", cursor_only ?
-           "a cursor-only FFE" : "the preset taps", mean_error(windows[0]), steady);
+  $display("adaptation from %s: mean |e| %0.2f in the first window, steady %0.2f", label,
+           mean_error(windows[0]), steady);
   for (int window = 0; window < windows.size(); window += 8)
     $display("  cycle %6d: mean |e| %0.2f", offset + window * ADAPT_WINDOW, mean_error(
              windows[window]));
@@ -139,17 +129,107 @@ task automatic test_adapt_converge(variant_e variant, bit cursor_only);
   $display("converged %0d cycles after the flip (windows of %0d cycles), budget %0d",
            converged_at, ADAPT_WINDOW, ADAPT_BUDGET);
   expect_that(converged_at >= 0 && converged_at <= ADAPT_BUDGET, $sformatf(
-              "learning curve within %0.1f x steady + %0.2f by cycle %0d (converged at %0d)",
+              "%s: learning curve within %0.1f x steady + %0.2f by cycle %0d (converged at %0d)",
+              label,
               CONVERGED_RATIO,
               CONVERGED_MARGIN,
               ADAPT_BUDGET,
               converged_at
               ));
+endtask
+
+// Preset taps or a cursor-only FFE, default steps; the learning curve of the mean |e| must reach
+// its steady state within the budget, and the link must then run PRBS31 error-free.
+task automatic test_adapt_converge(variant_e variant, bit cursor_only);
+  stg_taps_file taps = load_taps();
+  longint       start;
+  longint       converged_at;
+  set_t         first_set;
+  if (!needs(variant)) return;
+  watchdog_limit = ADAPT_BUDGET + ADAPT_SETTLE + 3 * prbs_blocks() + 30000;
+  power_on();
+  make_channel(taps, PATTERN_PRBS31, 1'b0);
+  source = SOURCE_CHANNEL;
+  configure_adapt(taps, cursor_only);
+  first_set = model.sets[model.work_tag];
+  start_adapt(8, 8, 8, 0, start);
+  learning_curve(start, cursor_only ? "a cursor-only FFE" : "the preset taps", first_set,
+                 converged_at);
 
   // PRBS31 on the adapted taps, adaptation still running
   sink.armed = 1'b1;
   run_blocks(prbs_blocks());
   check_sink("PRBS31 after adaptation");
+  expect_that(model.adapt.writes > 0, "the engine wrote updates");
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
+// CLOCK RECOVERY IN LOOP MODE
+
+// Lock at the eye centre with the preset taps, then adaptation from the preset taps in the
+// acquisition gear, as in bring-up, and on the same lock from a cursor-only FFE in the tracking
+// gear. The loop runs throughout, and after each start the link runs PRBS31 error-free at the
+// delay the sink found first.
+task automatic test_adapt_loop(variant_e variant, real ppm);
+  stg_taps_file        taps = load_taps();
+  longint              lock_time;
+  longint              start;
+  longint              converged_at;
+  longint              delay = 0;
+  longint              convergence[2];
+  set_t                first_set;
+  logic         [31:0] status;
+  if (!needs(variant)) return;
+  watchdog_limit = 3 * T_ACQ + 2 * (ADAPT_BUDGET + ADAPT_SETTLE + 3 * prbs_blocks()) + 30000;
+  acquire_at(taps, taps.pi_code, ppm, lock_time);
+  ctrl_write(CTRL_HOLD, hold_word(cursor_holds(taps.main), 1'b0, 1'b0));
+
+  for (int phase = 0; phase < 2; phase++) begin
+    bit     cursor_only = (phase == 1);
+    string  label = $sformatf("%s at %0.0f ppm, loop mode", cursor_only ? "a cursor-only FFE" :
+                              "the preset taps", ppm);
+    logic   [31:0] cdr;
+    logic   [31:0] freq;
+    logic   [31:0] agc;
+    longint captured;
+    sink.armed = 1'b0;
+    irq_clear(32'h7f);
+
+    // The preset start only clears the freeze. The cursor-only start loads the taps and the
+    // tracking gear in one commit, because the acquisition gear would start an escape ramp on the
+    // closed eye of a cursor-only FFE and move the phase away from it.
+    if (!cursor_only) begin
+      first_set = model.sets[model.work_tag];
+      start_adapt(8, 8, 8, 0, start);
+    end else begin
+      int coefficients[$];
+      int bank = free_bank();
+      for (int tap = 0; tap < taps.taps; tap++)
+        coefficients.push_back((tap == taps.main) ? taps.coefficients[tap] : 0);
+      write_coef(bank, coefficients, taps.feedback, taps.levels);
+      write_tracking_gear(bank);
+      commit_ok(groups(1, 0, 0, 1, 0), bank);
+      start = last_flip_edge;
+      first_set = model.flip_set;
+    end
+    learning_curve(start, label, first_set, converged_at);
+    convergence[phase] = converged_at;
+
+    sink.clear_counts();
+    sink.armed = 1'b1;
+    run_blocks(prbs_blocks());
+    check_sink($sformatf("PRBS31 after adaptation from %s", label));
+    if (phase == 0) delay = sink.delay;
+    expect_that(sink.delay == delay, $sformatf(
+                "%s: sink delay %0d, %0d after the first adaptation", label, sink.delay, delay));
+
+    checked_snapshot(cdr, freq, agc, captured);
+    reg_read(REG_IRQ_STATUS, status);
+    $display("%s: lock %s during adaptation, lock %0d at the end, f %0.4f codes per cycle", label,
+             irq_bit(status, EV_LOL) ? "fell" : "held", cdr[8], real'(signed'(freq)) / 65536.0);
+  end
+  $display("loop mode at %0.0f ppm: lock after %0d cycles, converged after %0d (preset) and %0d (cursor-only) cycles",
+           ppm, lock_time, convergence[0], convergence[1]);
   expect_that(model.adapt.writes > 0, "the engine wrote updates");
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
 endtask
@@ -362,6 +442,12 @@ task automatic run_adapt_test(string name);
     "adapt_bounds_lr": test_adapt_bounds(VARIANT_LR);
     "adapt_flip_lr": test_adapt_flip(VARIANT_LR);
     "adapt_shape_lr": test_adapt_shape(VARIANT_LR);
+    "adapt_loop_sr_0ppm": test_adapt_loop(VARIANT_SR, 0.0);
+    "adapt_loop_sr_p200ppm": test_adapt_loop(VARIANT_SR, 200.0);
+    "adapt_loop_sr_m200ppm": test_adapt_loop(VARIANT_SR, -200.0);
+    "adapt_loop_lr_0ppm": test_adapt_loop(VARIANT_LR, 0.0);
+    "adapt_loop_lr_p200ppm": test_adapt_loop(VARIANT_LR, 200.0);
+    "adapt_loop_lr_m200ppm": test_adapt_loop(VARIANT_LR, -200.0);
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
