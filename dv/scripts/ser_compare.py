@@ -14,14 +14,14 @@ MODEL_SER_LOW = 5.0e-5
 MODEL_SER_HIGH = 2.0e-4
 MIN_MODEL_ERRORS = 100
 MIN_SYMBOLS = 1_000_000
+ROWS_PER_PASS = 65536
 
 
-def model_decisions(taps, header, samples, valid, slices, relative_threshold):
+def model_decisions(taps, weights, header, samples, valid, slices, relative_threshold):
     # Floating-point FFE and MLSE over every block of the dump
     lanes = samples.shape[1]
     x = ser_model.undo_slice_errors(header, samples, slices).reshape(-1)
     usable = np.repeat(valid, lanes)
-    weights = np.array(taps["weights"]) / ser_model.COEF_ONE
     y, good = ser_model.ffe(x, usable, weights, int(taps["main"][0]))
 
     levels = np.array(taps["levels"])
@@ -41,6 +41,39 @@ def model_decisions(taps, header, samples, valid, slices, relative_threshold):
     counted = np.zeros(len(y), dtype=bool)
     counted[positions] = True
     return decided, counted
+
+
+def least_squares_weights(taps, header, samples, valid, slices, transmitted, delay, first, count):
+    # MMSE FFE for the run as sampled: the transmitted symbols of the counted range give the
+    # target L[a_k] + h L[a_(k-1)], with the levels and feedback tap of the taps file
+    lanes = samples.shape[1]
+    x = ser_model.undo_slice_errors(header, samples, slices).reshape(-1)
+    usable = np.repeat(valid, lanes)
+    main = int(taps["main"][0])
+    ntaps = len(taps["weights"])
+    levels = np.array(taps["levels"])
+    alpha = taps["feedback"][0] / ser_model.FEEDBACK_ONE
+
+    sent = np.arange(max(first, 1), first + count)
+    position = sent + delay
+    keep = (sent < len(transmitted)) & (position + main - ntaps + 1 >= 0) & (position + main < len(x))
+    sent, position = sent[keep], position[keep]
+    offsets = main - np.arange(ntaps)
+
+    correlation = np.zeros((ntaps, ntaps))
+    cross = np.zeros(ntaps)
+    rows_used = 0
+    for start in range(0, len(position), ROWS_PER_PASS):
+        index = position[start:start + ROWS_PER_PASS, None] + offsets[None, :]
+        symbols = sent[start:start + ROWS_PER_PASS]
+        good = usable[index].all(axis=1)
+        regressors = x[index[good]]
+        symbols = symbols[good]
+        target = levels[transmitted[symbols]] + alpha * levels[transmitted[symbols - 1]]
+        correlation += regressors.T @ regressors
+        cross += regressors.T @ target
+        rows_used += len(symbols)
+    return np.linalg.solve(correlation, cross), rows_used
 
 
 def rtl_field(header, key):
@@ -70,8 +103,22 @@ def main():
         print(f"TEST {TEST_NAME} FAILED: the dump has no RTL count, the bench did not finish")
         return 1
 
-    decided, counted = model_decisions(taps, header, samples, valid, slices, args.rel_thr)
+    weights = np.array(taps["weights"]) / ser_model.COEF_ONE
+    decided, counted = model_decisions(taps, weights, header, samples, valid, slices, args.rel_thr)
     delay = ser_model.align(decided, counted, transmitted, args.search)
+
+    # Against adapted RTL taps the model uses the MMSE taps of the run, found on the delay of the
+    # taps file's decisions
+    if rtl_field(header, "rtl_adapted"):
+        weights, rows = least_squares_weights(taps, header, samples, valid, slices, transmitted, delay,
+                                              first, rtl_symbols)
+        print(f"model taps, least squares over {rows} symbols: "
+              + " ".join(f"{ser_model.COEF_ONE * weight:.2f}" for weight in weights))
+        decided, counted = model_decisions(taps, weights, header, samples, valid, slices, args.rel_thr)
+        fitted_delay = ser_model.align(decided, counted, transmitted, args.search)
+        if fitted_delay != delay:
+            print(f"TEST {TEST_NAME} FAILED: the fitted taps move the delay from {delay} to {fitted_delay}")
+            return 1
 
     # Exactly the transmit symbols the bench counted
     sent_index = np.arange(first, first + rtl_symbols)

@@ -85,6 +85,8 @@ module stg_ser_tb;
   real                      sj_frequency;
   bit                       loop_mode;
   int                       acquire_cycles;
+  bit                       adapt_mode;
+  int                       adapt_cycles;
   string                    cases_dir;
   string                    dump_path;
 
@@ -250,6 +252,17 @@ module stg_ser_tb;
     wait_cycles(acquire_cycles);
   endtask
 
+  // Sign-sign LMS from the file's taps with the default steps, the main and first precursor held
+  task automatic adapt();
+    logic [NT_MAX-1:0] holds = '0;
+    holds[taps.main] = 1'b1;
+    if (taps.main > 0) holds[taps.main-1] = 1'b1;
+    ctrl_write(CTRL_HOLD, {6'b0, 1'b0, 1'b0, holds});
+    ctrl_write(CTRL_ADAPT, {4'b0, 4'd0, 4'b0, 4'd8, 4'd8, 4'd8, 7'b0, 1'b0});
+    commit(MASK_CTRL);
+    wait_cycles(adapt_cycles);
+  endtask
+
   // MEASUREMENT
 
   task automatic measure();
@@ -284,6 +297,7 @@ module stg_ser_tb;
     $fdisplay(file, "rtl_first %0d", first_counted - dump_first_symbol);
     $fdisplay(file, "rtl_symbols %0d", sink.symbols);
     $fdisplay(file, "rtl_errors %0d", sink.symbol_errors);
+    if (adapt_mode) $fdisplay(file, "rtl_adapted 1");
     $fclose(file);
 
     sink.report("PCS sink");
@@ -302,19 +316,22 @@ module stg_ser_tb;
     if (!$value$plusargs("acquire_cycles=%d", acquire_cycles)) acquire_cycles = 16384;
     if (!$value$plusargs("cases_dir=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("dump=%s", dump_path)) dump_path = "ser_lr_dump.txt";
+    if (!$value$plusargs("adapt_cycles=%d", adapt_cycles)) adapt_cycles = 24576;
     loop_mode = $test$plusargs("loop");
-    $display("SER run: LANES %0d, %0d symbols, noise %0.3f codes rms, %0.1f ppm, SJ %0.3f UI at %0.3g per symbol, %s",
+    adapt_mode = $test$plusargs("adapt");
+    $display("SER run: LANES %0d, %0d symbols, noise %0.3f codes rms, %0.1f ppm, SJ %0.3f UI at %0.3g per symbol, %s%s",
              LANES, target_symbols, noise_rms, ppm, sj_amplitude, sj_frequency,
-             loop_mode ? "loop mode" : "manual phase");
+             loop_mode ? "loop mode" : "manual phase", adapt_mode ? ", adapted taps" : "");
 
     taps = new({cases_dir, "/taps_lr.txt"});
-    watchdog_limit = 3 * (target_symbols / LANES) + acquire_cycles + 40000;
+    watchdog_limit = 3 * (target_symbols / LANES) + acquire_cycles + (adapt_mode ? adapt_cycles : 0) + 40000;
     power_on();
     make_channel();
     channel_on = 1'b1;
     configure();
     settle_manual();
     if (loop_mode) enter_loop();
+    if (adapt_mode) adapt();
     measure();
     report();
 
