@@ -851,13 +851,13 @@ Error rate with adapted taps
 
 The LR symbol error rate with adapted taps is judged against a floating-point model of the
 FFE and the MLSE that decides the same ADC samples. Its FFE taps are the MMSE taps of the
-run as sampled: the least-squares solution of ``y_k = L[a_k] + h * L[a_{k-1}]`` over the
-counted symbols, where ``a`` are the transmitted level indices and ``L`` and ``h`` are the
-levels and feedback tap of the test case, which the model holds. The real-valued FFE has
-neither rounding nor saturation. A floating-point LMS on the same samples converges to
-these taps in the mean, so the ratio of the two rates measures what the sign-sign engine, its held
-taps and the fixed-point datapath cost. The RTL rate must be at most 1.5 times the
-model's, at the noise where the model gives about 1e-4.
+run as sampled: the least-squares solution of ``y_k = L[a_k] + (h / 128) * L[a_{k-1}]``
+over the counted symbols, where ``a`` are the transmitted level indices and ``L`` and
+``h`` are the levels and feedback tap of the test case, which the model holds. The
+real-valued FFE has neither rounding nor saturation. A floating-point LMS on the same
+samples converges to these taps in the mean, so the ratio of the two rates measures what
+the sign-sign engine, its held taps and the fixed-point datapath cost. The RTL rate must
+be at most 1.5 times the model's, at the noise where the model gives about 1e-4.
 
 Commits
 -------

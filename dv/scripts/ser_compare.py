@@ -45,7 +45,7 @@ def model_decisions(taps, weights, header, samples, valid, slices, relative_thre
 
 def least_squares_weights(taps, header, samples, valid, slices, transmitted, delay, first, count):
     # MMSE FFE for the run as sampled: the transmitted symbols of the counted range give the
-    # target L[a_k] + h L[a_(k-1)], with the levels and feedback tap of the taps file
+    # target L[a_k] + alpha L[a_(k-1)], with the levels and feedback tap of the taps file
     lanes = samples.shape[1]
     x = ser_model.undo_slice_errors(header, samples, slices).reshape(-1)
     usable = np.repeat(valid, lanes)
