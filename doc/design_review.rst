@@ -37,16 +37,19 @@ First review
        output, with the clock recovery in manual mode. ``*160_adapt_loop_*`` lock at the
        eye centre and adapt with the loop running at 0 and ±200 ppm, from the preset taps
        in the acquisition gear and then from a cursor-only FFE in the tracking gear, and
-       match the model on every output. SR converges within 47 cycles from the preset taps
-       and within 816 to 14,895 cycles from a cursor-only FFE, and runs PRBS31 error-free at
-       one delay after each. From a cursor-only FFE lock falls and does not return in the
-       tracking gear. At +200 ppm the mean ``|e|`` of that start falls to 3.4 by cycle
-       4,144 and then climbs to 8.0 by cycle 22,576, which looks like the joint walk of
-       phase and taps; the learning-curve check does not catch a curve that rises after
-       the budget. LR is not run yet.
-       ``ser_lr_adapt_p200_sj`` and ``ser_lr_adapt_m200_sj`` adapt with the loop running, 0.1
-       UI jitter and noise, and keep the LR error rate at 1.294 and 1.141 times the
-       floating-point model's (0 sink slips in 2,000,000 symbols)
+       match the model on every output. Both variants converge within 47 cycles from the
+       preset taps, and within 816 to 14,895 cycles (SR) and 7,984 to 15,916 cycles (LR)
+       from a cursor-only FFE, and run PRBS31 error-free at one delay after each. From a
+       cursor-only FFE lock falls and does not return in the tracking gear. At +200 ppm
+       that start ends worse than it began in LR (mean ``|e|`` 4.22 in the first window,
+       about 5 after it), and in SR the mean ``|e|`` falls to 3.4 by cycle 4,144 and then
+       climbs to 8.0 by cycle 22,576, which looks like the joint walk of phase and taps.
+       The learning-curve check passes both, because it compares each window with the
+       level the run settles at.
+       ``ser_lr_adapt_p200_sj`` and ``ser_lr_adapt_m200_sj`` adapt with the loop running,
+       0.1 UI jitter and noise, and keep the LR error rate at 1.294 and 1.141 times the
+       floating-point model's with its MMSE taps (limit 1.5, no sink slip in 2,000,000
+       symbols)
    * - DR-3
      - high
      - A window offset of NT - 1 - M without a stated buffer order is 5 symbols off for SR
