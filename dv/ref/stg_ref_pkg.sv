@@ -1,6 +1,7 @@
 // Bit-true transaction-level reference model of the receive DSP.
 package stg_ref_pkg;
   import stg_pkg::*;
+  import stg_reg_words_pkg::*;
 
   localparam int unsigned LEVELS = 4;
   localparam int unsigned THRESHOLDS = LEVELS - 1;
@@ -672,200 +673,6 @@ package stg_ref_pkg;
     return longint'(set.ctrl.esc_step) <<< PMAX_SHIFT;
   endfunction
 
-  // REGISTER WORDS
-
-  function automatic logic [31:0] gear_word0(gear_grp_t gear);
-    logic [31:0] word;
-    word = '0;
-    word[4:0] = gear.kp;
-    word[12:8] = gear.ki;
-    word[23:16] = gear.pmax;
-    word[24] = gear.faid_en;
-    return word;
-  endfunction
-
-  function automatic logic [31:0] gear_word1(gear_grp_t gear);
-    return {24'b0, gear.faid_step};
-  endfunction
-
-  function automatic gear_grp_t gear_from_words(logic [31:0] word0, logic [31:0] word1);
-    gear_grp_t gear;
-    gear.kp = word0[4:0];
-    gear.ki = word0[12:8];
-    gear.pmax = word0[23:16];
-    gear.faid_en = word0[24];
-    gear.faid_step = word1[7:0];
-    return gear;
-  endfunction
-
-  // Writable bits of a bank word
-  function automatic logic [31:0] bank_word_mask(variant_e variant, int word);
-    if (word < NT_MAX) return (word < ntaps(variant)) ? 32'h0000_01FF : 32'h0;
-    case (word)
-      BANK_FEEDBACK: return 32'h0000_00FF;
-      BANK_LEVELS: return 32'hFFFF_FFFF;
-      BANK_THRESH: return 32'h0000_FFFF;
-      BANK_SHAPE: return 32'h0000_1F1F;
-      BANK_MLSE: return 32'h0000_0001;
-      BANK_GEAR0: return 32'h01FF_1F1F;
-      BANK_GEAR1: return 32'h0000_00FF;
-      default: return 32'h0;
-    endcase
-  endfunction
-
-  // Writable bits of a control shadow word
-  function automatic logic [31:0] ctrl_word_mask(int word);
-    if (word < CTRL_TRIM) return 32'hFFFF_FFFF;
-    case (word)
-      CTRL_TRIM: return 32'h0000_0F01;
-      CTRL_AGC: return 32'hFFFF_0F01;
-      CTRL_SIGDET: return 32'h0000_FFFF;
-      CTRL_DECODE: return 32'h0000_0007;
-      CTRL_EPOCH: return 32'h0000_000F;
-      CTRL_CDR: return 32'h000F_7F01;
-      CTRL_EYE: return 32'hFF1F_1FFF;
-      CTRL_LOCK0: return 32'hFFFF_FF3F;
-      CTRL_LOCK1: return 32'hFFFF_FFFF;
-      CTRL_LOCK2: return 32'h00FF_FFFF;
-      CTRL_GEAR_ACQ0, CTRL_GEAR_TRK0: return 32'h01FF_1F1F;
-      CTRL_GEAR_ACQ1, CTRL_GEAR_TRK1: return 32'h0000_00FF;
-      CTRL_ADAPT: return 32'h0F0F_FF01;
-      CTRL_HOLD: return 32'h03FF_FFFF;
-      CTRL_BOUND: return 32'h7F7F_7FFF;
-      CTRL_MON: return 32'h0000_0F0F;
-      CTRL_SEQ0, CTRL_SEQ1: return 32'hFFFF_FFFF;
-      CTRL_SEQ2: return 32'h0000_FFFF;
-      default: return 32'h0;
-    endcase
-  endfunction
-
-  function automatic void bank_to_words(input bank_t bank, output logic [31:0] words[BANK_WORDS]);
-    for (int word = 0; word < BANK_WORDS; word++) words[word] = '0;
-    for (int tap = 0; tap < NT_MAX; tap++) words[BANK_FFE+tap] = 32'($unsigned(bank.coef.ffe[tap]));
-    words[BANK_FEEDBACK] = {24'b0, bank.coef.feedback};
-    words[BANK_LEVELS] = {
-      bank.coef.level[3], bank.coef.level[2], bank.coef.level[1], bank.coef.level[0]
-    };
-    words[BANK_THRESH] = {16'b0, bank.coef.slicer_margin, bank.coef.mlse_rel_thr};
-    words[BANK_SHAPE] = {19'b0, bank.shape.main, 3'b0, bank.shape.ntaps};
-    words[BANK_MLSE] = {31'b0, bank.mlse.enable};
-    words[BANK_GEAR0] = gear_word0(bank.gear);
-    words[BANK_GEAR1] = gear_word1(bank.gear);
-  endfunction
-
-  function automatic bank_t bank_from_words(logic [31:0] words[BANK_WORDS]);
-    bank_t bank;
-    bank = '0;
-    for (int tap = 0; tap < NT_MAX; tap++) bank.coef.ffe[tap] = words[BANK_FFE+tap][COEF_W-1:0];
-    bank.coef.feedback = words[BANK_FEEDBACK][FB_W-1:0];
-    for (int level = 0; level < LEVELS; level++) begin
-      bank.coef.level[level] = words[BANK_LEVELS][8*level+:LEVEL_W];
-    end
-    bank.coef.mlse_rel_thr = words[BANK_THRESH][7:0];
-    bank.coef.slicer_margin = words[BANK_THRESH][15:8];
-    bank.shape.ntaps = words[BANK_SHAPE][4:0];
-    bank.shape.main = words[BANK_SHAPE][12:8];
-    bank.mlse.enable = words[BANK_MLSE][0];
-    bank.gear = gear_from_words(words[BANK_GEAR0], words[BANK_GEAR1]);
-    return bank;
-  endfunction
-
-  function automatic void ctrl_to_words(input ctrl_grp_t ctrl,
-                                        output logic [31:0] words[CTRL_WORDS]);
-    for (int word = 0; word < CTRL_WORDS; word++) words[word] = '0;
-    for (int slice = 0; slice < SLICES; slice++) begin
-      words[CTRL_TRIM_GAIN+slice/4][8*(slice%4)+:GAIN_W] = ctrl.trim_gain[slice];
-    end
-    words[CTRL_TRIM] = {20'b0, ctrl.ofs_mu, 7'b0, ctrl.ofs_track_en};
-    words[CTRL_AGC] = {
-      ctrl.agc_deadband, ctrl.agc_target, 4'b0, ctrl.agc_window, 7'b0, ctrl.agc_en
-    };
-    words[CTRL_SIGDET] = {16'b0, ctrl.sd_deassert, ctrl.sd_assert};
-    words[CTRL_DECODE] = {29'b0, ctrl.bit_swap, ctrl.lane_rev, ctrl.precode_en};
-    words[CTRL_EPOCH] = {28'b0, ctrl.epoch_log2};
-    words[CTRL_CDR] = {12'b0, ctrl.ctle_code, 1'b0, ctrl.manual_code, 7'b0, ctrl.cdr_manual};
-    words[CTRL_EYE] = {
-      ctrl.lock_eye_thr, 3'b0, ctrl.eye_closed, 3'b0, ctrl.eye_open, ctrl.eye_thr
-    };
-    words[CTRL_LOCK0] = {ctrl.lock_pd_thr, ctrl.lol_slips, 2'b0, ctrl.lock_good, ctrl.lock_window};
-    words[CTRL_LOCK1] = {ctrl.lock_f_thr, ctrl.lol_pd_thr};
-    words[CTRL_LOCK2] = {8'b0, ctrl.esc_step, ctrl.lol_f_thr};
-    words[CTRL_GEAR_ACQ0] = gear_word0(ctrl.gear_acq);
-    words[CTRL_GEAR_ACQ1] = gear_word1(ctrl.gear_acq);
-    words[CTRL_GEAR_TRK0] = gear_word0(ctrl.gear_trk);
-    words[CTRL_GEAR_TRK1] = gear_word1(ctrl.gear_trk);
-    words[CTRL_ADAPT] = {
-      4'b0, ctrl.leak, 4'b0, ctrl.mu_fb, ctrl.mu_level, ctrl.mu_ffe, 7'b0, ctrl.adapt_freeze
-    };
-    words[CTRL_HOLD] = {6'b0, ctrl.hold_level, ctrl.hold_fb, ctrl.hold_tap};
-    words[CTRL_BOUND] = {
-      1'b0, ctrl.level_max, 1'b0, ctrl.level_min, 1'b0, ctrl.bound_fb, ctrl.bound_tap
-    };
-    words[CTRL_MON] = {20'b0, ctrl.snr_window, 4'b0, ctrl.hist_mode, ctrl.prbs_en, ctrl.prbs_poly};
-    words[CTRL_SEQ0] = {ctrl.t_agc, ctrl.t_sigdet};
-    words[CTRL_SEQ1] = {ctrl.t_ffe, ctrl.t_acq};
-    words[CTRL_SEQ2] = {16'b0, ctrl.t_track};
-  endfunction
-
-  function automatic ctrl_grp_t ctrl_from_words(logic [31:0] words[CTRL_WORDS]);
-    ctrl_grp_t ctrl;
-    ctrl = '0;
-    for (int slice = 0; slice < SLICES; slice++) begin
-      ctrl.trim_gain[slice] = words[CTRL_TRIM_GAIN+slice/4][8*(slice%4)+:GAIN_W];
-    end
-    ctrl.ofs_track_en = words[CTRL_TRIM][0];
-    ctrl.ofs_mu = words[CTRL_TRIM][11:8];
-    ctrl.agc_en = words[CTRL_AGC][0];
-    ctrl.agc_window = words[CTRL_AGC][11:8];
-    ctrl.agc_target = words[CTRL_AGC][23:16];
-    ctrl.agc_deadband = words[CTRL_AGC][31:24];
-    ctrl.sd_assert = words[CTRL_SIGDET][7:0];
-    ctrl.sd_deassert = words[CTRL_SIGDET][15:8];
-    ctrl.precode_en = words[CTRL_DECODE][0];
-    ctrl.lane_rev = words[CTRL_DECODE][1];
-    ctrl.bit_swap = words[CTRL_DECODE][2];
-    ctrl.epoch_log2 = words[CTRL_EPOCH][3:0];
-    ctrl.cdr_manual = words[CTRL_CDR][0];
-    ctrl.manual_code = words[CTRL_CDR][14:8];
-    ctrl.ctle_code = words[CTRL_CDR][19:16];
-    ctrl.eye_thr = words[CTRL_EYE][7:0];
-    ctrl.eye_open = words[CTRL_EYE][12:8];
-    ctrl.eye_closed = words[CTRL_EYE][20:16];
-    ctrl.lock_eye_thr = words[CTRL_EYE][31:24];
-    ctrl.lock_window = words[CTRL_LOCK0][3:0];
-    ctrl.lock_good = words[CTRL_LOCK0][5:4];
-    ctrl.lol_slips = words[CTRL_LOCK0][15:8];
-    ctrl.lock_pd_thr = words[CTRL_LOCK0][31:16];
-    ctrl.lol_pd_thr = words[CTRL_LOCK1][15:0];
-    ctrl.lock_f_thr = words[CTRL_LOCK1][31:16];
-    ctrl.lol_f_thr = words[CTRL_LOCK2][15:0];
-    ctrl.esc_step = words[CTRL_LOCK2][23:16];
-    ctrl.gear_acq = gear_from_words(words[CTRL_GEAR_ACQ0], words[CTRL_GEAR_ACQ1]);
-    ctrl.gear_trk = gear_from_words(words[CTRL_GEAR_TRK0], words[CTRL_GEAR_TRK1]);
-    ctrl.adapt_freeze = words[CTRL_ADAPT][0];
-    ctrl.mu_ffe = words[CTRL_ADAPT][11:8];
-    ctrl.mu_level = words[CTRL_ADAPT][15:12];
-    ctrl.mu_fb = words[CTRL_ADAPT][19:16];
-    ctrl.leak = words[CTRL_ADAPT][27:24];
-    ctrl.hold_tap = words[CTRL_HOLD][NT_MAX-1:0];
-    ctrl.hold_fb = words[CTRL_HOLD][24];
-    ctrl.hold_level = words[CTRL_HOLD][25];
-    ctrl.bound_tap = words[CTRL_BOUND][7:0];
-    ctrl.bound_fb = words[CTRL_BOUND][14:8];
-    ctrl.level_min = words[CTRL_BOUND][22:16];
-    ctrl.level_max = words[CTRL_BOUND][30:24];
-    ctrl.prbs_poly = words[CTRL_MON][1:0];
-    ctrl.prbs_en = words[CTRL_MON][2];
-    ctrl.hist_mode = words[CTRL_MON][3];
-    ctrl.snr_window = words[CTRL_MON][11:8];
-    ctrl.t_sigdet = words[CTRL_SEQ0][15:0];
-    ctrl.t_agc = words[CTRL_SEQ0][31:16];
-    ctrl.t_acq = words[CTRL_SEQ1][15:0];
-    ctrl.t_ffe = words[CTRL_SEQ1][31:16];
-    ctrl.t_track = words[CTRL_SEQ2][15:0];
-    return ctrl;
-  endfunction
-
   // INDEPENDENT VITERBI CHECK
 
   // Plain forward Viterbi over one MLSE window, used to cross-check the forward-backward model
@@ -1118,8 +925,8 @@ package stg_ref_pkg;
     set_t flip_set;  // working set as the last flip installed it
 
     // Configuration side
-    logic [31:0] bank_words[2][BANK_WORDS];
-    logic [31:0] ctrl_words[CTRL_WORDS];
+    bank_words_t bank_words[2];
+    ctrl_words_t ctrl_words;
     bit pending;
     group_mask_t pending_mask;
     set_t pending_set;
@@ -1216,9 +1023,9 @@ package stg_ref_pkg;
     function void apb_reset();
       bank_t bank;
       bank = bank_default(VARIANT);
-      bank_to_words(bank, bank_words[0]);
-      bank_to_words(bank, bank_words[1]);
-      ctrl_to_words(ctrl_default(VARIANT), ctrl_words);
+      bank_words[0] = bank_to_words(bank, VARIANT);
+      bank_words[1] = bank_to_words(bank, VARIANT);
+      ctrl_words = ctrl_to_words(ctrl_default(VARIANT));
     endfunction
 
     // CONFIGURATION TRANSACTIONS
@@ -1234,14 +1041,14 @@ package stg_ref_pkg;
       if (addr >= REG_BANK0 && addr < REG_BANK1) begin
         word -= int'(REG_BANK0 >> 2);
         bank_words[0][word] =
-            merge_word(bank_words[0][word], data, keep & bank_word_mask(VARIANT, word));
+            merge_word(bank_words[0][word], data, keep & bank_field_mask(VARIANT) [word]);
       end else if (addr >= REG_BANK1 && addr < REG_CTRL) begin
         word -= int'(REG_BANK1 >> 2);
         bank_words[1][word] =
-            merge_word(bank_words[1][word], data, keep & bank_word_mask(VARIANT, word));
+            merge_word(bank_words[1][word], data, keep & bank_field_mask(VARIANT) [word]);
       end else if (addr >= REG_CTRL && word - int'(REG_CTRL >> 2) < CTRL_WORDS) begin
         word -= int'(REG_CTRL >> 2);
-        ctrl_words[word] = merge_word(ctrl_words[word], data, keep & ctrl_word_mask(word));
+        ctrl_words[word] = merge_word(ctrl_words[word], data, keep & ctrl_field_mask() [word]);
       end
     endfunction
 
@@ -1252,7 +1059,7 @@ package stg_ref_pkg;
     // An accepted COMMIT write; the copy is taken now because the bank and shadow are locked
     function void commit_accepted(group_mask_t mask, bit bank_select);
       bank_t bank;
-      bank = bank_from_words(bank_words[bank_select]);
+      bank = bank_from_words(bank_words[bank_select], VARIANT);
       pending_set.coef = bank.coef;
       pending_set.shape = bank.shape;
       pending_set.mlse = bank.mlse;

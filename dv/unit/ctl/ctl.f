@@ -17,6 +17,7 @@ rtl/regs/stg_dsp_cmd.sv
 rtl/sva/stg_apb_regs_chk.sv
 rtl/sva/stg_commit_ctrl_chk.sv
 dv/tb/stg_apb_if.sv
+dv/tb/stg_reg_words_pkg.sv
 dv/unit/ctl/stg_ctl_tb_pkg.sv
 dv/unit/ctl/stg_ctl_cdc_chk.sv
 dv/unit/ctl/stg_ctl_tb.sv
