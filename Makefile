@@ -68,21 +68,33 @@ $(BUILD)/elab/%.ok: $(RTL_FILES) syn/elab.tcl
 include dv/builds.mk
 
 # TESTS
-# A group's target builds the benches that its lines of the test list name.
-TEST_GROUPS := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/tests.list | sort -u)
-group_binaries = $(addprefix $(BUILD)/,$(shell awk -v group=$(1) '$$1 == group {print $$3}' dv/tests.list | sort -u))
-LISTED_BINARIES := $(addprefix $(BUILD)/,$(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$3}' dv/tests.list | sort -u))
+# Every test is a target of its own, so it starts as soon as its bench is built and shares the
+# job slots with the builds. Tests of the 160-lane benches come first, and so do their builds.
+TEST_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" $$2 ":" $$3}' dv/tests.list)
+TEST_LINES := $(foreach line,$(TEST_LINES),$(if $(findstring 160/,$(line)),$(line))) \
+	$(foreach line,$(TEST_LINES),$(if $(findstring 160/,$(line)),,$(line)))
+test_field = $(word $(1),$(subst :, ,$(2)))
+TEST_GROUPS := $(sort $(foreach line,$(TEST_LINES),$(call test_field,1,$(line))))
+group_results = $(foreach line,$(1),$(BUILD)/results/$(call test_field,2,$(line)))
 
-# The 160-lane benches take longest to build, so they start first
-test: $(foreach bench,$(BENCHES),$(if $(findstring 160/,$(bench)),$(bench))) $(BENCHES) $(LISTED_BINARIES)
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh all
+define test_rule
+$(BUILD)/results/$(2): $(BUILD)/$(3) FORCE
+	@BUILD=$(BUILD) dv/run_tests.sh --one $(2)
+endef
+$(foreach line,$(TEST_LINES),$(eval $(call test_rule,$(call test_field,1,$(line)),$(call test_field,2,$(line)),$(call test_field,3,$(line)))))
+
+test: $(call group_results,$(TEST_LINES)) $(BENCHES)
+	@BUILD=$(BUILD) dv/run_tests.sh --summary all
 
 define test_group
 .PHONY: test-$(1)
-test-$(1): $(call group_binaries,$(1))
-	BUILD=$(BUILD) JOBS=$(JOBS) dv/run_tests.sh $(1)
+test-$(1): $(call group_results,$(filter $(1):%,$(TEST_LINES)))
+	@BUILD=$(BUILD) dv/run_tests.sh --summary $(1)
 endef
 $(foreach group,$(TEST_GROUPS),$(eval $(call test_group,$(group))))
+
+.PHONY: FORCE
+FORCE:
 
 # MUTANTS (deliberate test bugs, applied to copies)
 mutants:

@@ -17,6 +17,9 @@ BENCHES += $(BUILD)/$(1)/V$(2)
 endef
 
 # C++ optimisation of the model code. The run-once initial code always builds at -O0.
+# Benches whose tests take seconds build all their code at -O0, because the compile costs far
+# more than the runs: the 32-lane LR FFE bench compiles in 54 s of CPU at -O0 against 205 s at
+# -O1, and its six tests then take 3.8 s.
 cxx_opt = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 CXX_OPT ?= -O1
 
@@ -27,7 +30,11 @@ CXX_OPT ?= -O1
 # OPT_FAST. Expanded at recipe time, after Verilation.
 HUGE_COLD := ^(VL_ATTR_COLD )?void [A-Za-z0-9_]*(___eval_postponed|____VbeforeTrig_|___eval_initial__)
 huge_files = $(notdir $(shell awk '/^(VL_ATTR_COLD )?void / {cold = /$(HUGE_COLD)/; start = FNR} /^}/ && cold && FNR - start > 50000 {print FILENAME; nextfile}' $(1)/*.cpp))
-huge_at_o0 = $(foreach file,$(call huge_files,$(1)),'--eval=$(file:.cpp=.o): private override OPT_FAST = -O0' '--eval=$(file:.cpp=.o): private override VK_PCH_I_FAST = -include $(2)__pch.h')
+huge_at_o0 = $(foreach file,$(call huge_files,$(1)),'--eval=$(file:.cpp=.o): private override OPT_FAST = -O0' '--eval=$(file:.cpp=.o): private override VK_PCH_I_FAST = -include $(2)__pch.h' '--eval=$(file:.cpp=.o): private override OBJCACHE = $(HUGE_LOCK)')
+
+# Only one such file compiles at a time. gcc holds about 6 GB for one, and two at once ran a
+# 24 GB machine out of memory.
+HUGE_LOCK = flock $(abspath $(BUILD))/huge.lock
 
 TB_PKG := dv/tb/stg_tb_pkg.sv dv/tb/stg_apb_if.sv
 REG_WORDS_PKG := dv/tb/stg_reg_words_pkg.sv
@@ -35,25 +42,25 @@ REF_PKG := -Idv/ref $(REG_WORDS_PKG) dv/ref/stg_ref_pkg.sv
 IF_BLK := rtl/pkg/stg_pkg.sv rtl/if/stg_blk_if.sv rtl/if/stg_set_if.sv
 
 # ENVIRONMENT AND REFERENCE MODEL
-$(eval $(call vbuild,env,stg_env_smoke_tb,,$(TB_PKG) dv/unit/env/stg_env_smoke_tb.sv))
-$(eval $(call vbuild,ref,stg_ref_selftest,,rtl/pkg/stg_pkg.sv $(REF_PKG) dv/ref/stg_ref_selftest.sv))
+$(eval $(call vbuild,env,stg_env_smoke_tb,,$(TB_PKG) dv/unit/env/stg_env_smoke_tb.sv,-O0))
+$(eval $(call vbuild,ref,stg_ref_selftest,,rtl/pkg/stg_pkg.sv $(REF_PKG) dv/ref/stg_ref_selftest.sv,-O0))
 
 # CONTROL PLANE
-$(eval $(call vbuild,ctl_lr,stg_ctl_tb,-GSHORT_REACH=0,-f dv/unit/ctl/ctl.f))
-$(eval $(call vbuild,ctl_sr,stg_ctl_tb,-GSHORT_REACH=1,-f dv/unit/ctl/ctl.f))
-$(eval $(call vbuild,regs_header,stg_regs_header_tb,-Isw,rtl/pkg/stg_pkg.sv $(REG_WORDS_PKG) dv/unit/ctl/stg_ctl_tb_pkg.sv dv/unit/regs_header/stg_regs_header_tb.sv dv/unit/regs_header/stg_regs_header.c -CFLAGS -I$(CURDIR)/sw))
+$(eval $(call vbuild,ctl_lr,stg_ctl_tb,-GSHORT_REACH=0,-f dv/unit/ctl/ctl.f,-O0))
+$(eval $(call vbuild,ctl_sr,stg_ctl_tb,-GSHORT_REACH=1,-f dv/unit/ctl/ctl.f,-O0))
+$(eval $(call vbuild,regs_header,stg_regs_header_tb,-Isw,rtl/pkg/stg_pkg.sv $(REG_WORDS_PKG) dv/unit/ctl/stg_ctl_tb_pkg.sv dv/unit/regs_header/stg_regs_header_tb.sv dv/unit/regs_header/stg_regs_header.c -CFLAGS -I$(CURDIR)/sw,-O0))
 
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv
-$(eval $(call vbuild,ffe_lr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b0,$(FFE_SOURCES)))
-$(eval $(call vbuild,ffe_sr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b1,$(FFE_SOURCES)))
-$(eval $(call vbuild,ffe_lr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b0,$(FFE_SOURCES)))
-$(eval $(call vbuild,ffe_sr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b1,$(FFE_SOURCES)))
+$(eval $(call vbuild,ffe_lr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b0,$(FFE_SOURCES),-O0))
+$(eval $(call vbuild,ffe_sr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b1,$(FFE_SOURCES),-O0))
+$(eval $(call vbuild,ffe_lr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b0,$(FFE_SOURCES),-O0))
+$(eval $(call vbuild,ffe_sr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b1,$(FFE_SOURCES),-O0))
 
 # MLSE
 MLSE_SOURCES := $(IF_BLK) $(wildcard rtl/mlse/*.sv) rtl/sva/stg_mlse_chk.sv $(REF_PKG) dv/unit/mlse/stg_mlse_tb.sv
-$(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES)))
-$(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES)))
+$(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES),-O0))
+$(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES),-O0))
 
 # CLOCK RECOVERY AND AGC
 CDR_SOURCES := rtl/pkg/stg_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/trim/*.sv) rtl/ffe/stg_ffe.sv \
@@ -65,10 +72,10 @@ $(eval $(call vbuild,cdr_sr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b1,$(CDR_SOURCE
 
 # ADAPTATION
 ADAPT_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/if/stg_upd_if.sv $(wildcard rtl/adapt/*.sv) rtl/sva/stg_adapt_chk.sv dv/unit/adapt/stg_adapt_tb.sv
-$(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES)))
-$(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_SOURCES)))
-$(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES)))
-$(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES)))
+$(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
+$(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
+$(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
+$(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_conv_sr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=1,-f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
 $(eval $(call vbuild,adapt_conv_lr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=0,-f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
 
