@@ -94,4 +94,3 @@ $(eval $(call vbuild,top_sr160,stg_top_tb,-GLANES=160 -GVARIANT=1 -Idv/top,$(TOP
 $(eval $(call vbuild,top_lr16,stg_top_tb,-GLANES=16 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr32,stg_top_tb,-GLANES=32 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr160,stg_top_tb,-GLANES=160 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
-$(eval $(call vbuild,ser_lr160,stg_ser_tb,-GLANES=160,$(TOP_LR) $(TB_PKG) dv/top/stg_ser_tb.sv))

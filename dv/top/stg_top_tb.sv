@@ -486,6 +486,7 @@ module stg_top_tb;
     end
 
   `include "stg_top_env.svh"
+  `include "stg_top_tests_ser.svh"
   `include "stg_top_tests.svh"
   `include "stg_top_tests_cdr.svh"
   `include "stg_top_tests_adapt.svh"

@@ -534,6 +534,7 @@ endtask
 
 task automatic run_test(string name);
   case (name)
+    "ser_lr": test_ser();
     "sr_prbs31": test_prbs31(VARIANT_SR);
     "lr_prbs31_slicer": test_prbs31(VARIANT_LR);
     "latency_sr": test_latency(VARIANT_SR);
