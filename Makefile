@@ -42,9 +42,11 @@ $(BUILD)/lint/%_wall16.ok: $(RTL_FILES) rtl/lint.vlt
 	$(VERILATOR) --lint-only -Wall $(LINT_RTL) -GLANES=16
 	@touch $@
 
+# The checkers are linted at 16 lanes: at 160 Verilator spends eight CPU minutes elaborating
+# the datapath again, and every 160-lane top bench compiles them anyway.
 $(BUILD)/lint/%_sva.ok: $(RTL_FILES) rtl/lint.vlt
 	@mkdir -p $(@D)
-	$(VERILATOR) --lint-only $(LINT_RTL) -f rtl/sva_$*.f
+	$(VERILATOR) --lint-only $(LINT_RTL) -f rtl/sva_$*.f -GLANES=16
 	@touch $@
 
 $(BUILD)/lint/%_slang.ok: $(RTL_FILES)
