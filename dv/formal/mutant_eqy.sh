@@ -15,14 +15,13 @@ for id in "$@"; do
   fi
   IFS=$'\t' read -r _ _ location _ old new _ <<<"$row"
   file=${location%:*}
-  line=${location##*:}
   module=$(basename "$file" .sv)
 
   for variant in VARIANT_LR VARIANT_SR; do
     rm -rf "$work"
     mkdir -p "$work"
     cp "$file" "$work/gate.sv"
-    if ! python3 dv/mutants/apply.py "$work/gate.sv" "$line" "$old" "$new"; then
+    if ! python3 dv/mutants/apply.py "$work/gate.sv" "$location" "$old" "$new"; then
       echo "$id $variant LINE-GONE"
       status=1
       continue

@@ -21,32 +21,34 @@ unit_tests() {
 
 run_row() {
   local id=$1 unit=$2 location=$3 old=$4 new=$5 target=$6
-  local copy="$MUTANT_BUILD/$id" tests binaries result verdict test
+  local copy="$MUTANT_BUILD/$id" tests binary result verdict test
   tests=$(unit_tests "$unit" "$target")
-  binaries=$(for test in $tests; do
-    awk -v name="$test" '$2 == name {print "build/" $3}' dv/tests.list
-  done | sort -u)
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 tar -cf - | tar -xf - -C "$copy"
-  if ! python3 dv/mutants/apply.py "$copy/${location%:*}" "${location##*:}" "$old" "$new"; then
+  if ! python3 dv/mutants/apply.py "$copy/${location%:*}" "$location" "$old" "$new"; then
     echo "$id $unit NOT-RUN (line gone)"
     return
   fi
-
-  # BUILD
-  if [ -z "$binaries" ]; then
+  if [ -z "${tests// /}" ]; then
     echo "$id $unit NOT-RUN (no tests)"
-    return
-  fi
-  if ! make -C "$copy" BUILD=build $binaries >"$copy/build.log" 2>&1; then
-    echo "$id $unit NOT-RUN (build error, see $copy/build.log)"
     return
   fi
 
   # TESTS, in order, until one fails
+  # A bench is built when the first test that needs it comes up, so a mutant that an early
+  # test kills never builds the benches of the later ones.
   verdict=SURVIVED
   for test in $tests; do
+    binary=$(awk -v name="$test" '$2 == name {print $3}' dv/tests.list)
+    if [ -z "$binary" ]; then
+      verdict="NOT-RUN (no test $test)"
+      break
+    fi
+    if ! make -C "$copy" BUILD=build "build/$binary" >>"$copy/build.log" 2>&1; then
+      verdict="NOT-RUN (build error, see $copy/build.log)"
+      break
+    fi
     result=$(cd "$copy" && BUILD=build JOBS=1 dv/run_tests.sh "$test" | grep -E '^(PASS|FAIL) ')
     case "$result" in
       PASS*) ;;
@@ -57,10 +59,22 @@ run_row() {
         ;;
     esac
   done
-  echo "$id $unit $verdict"
+  echo "$id $unit $verdict, $(cpu_seconds) CPU s"
   rm -rf "$copy/build"
 }
-export -f run_row unit_tests
+
+# CPU time of this row's builds and tests, from the shell's child times
+cpu_seconds() {
+  times | awk 'NR == 2 {
+    total = 0
+    for (field = 1; field <= 2; field++) {
+      split($field, part, /[ms]/)
+      total += part[1] * 60 + part[2]
+    }
+    printf "%.0f", total
+  }'
+}
+export -f run_row unit_tests cpu_seconds
 export MUTANT_BUILD=$build/mutants
 
 grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit location class old new test; do
