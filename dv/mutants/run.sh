@@ -4,6 +4,7 @@ set -u
 build=${BUILD:-build}
 table=dv/mutants/mutants.tsv
 units=" $* "
+rows=" ${MUTANT_ROWS:-} "  # optional: only these rows of the named units
 mkdir -p "$build/mutants"
 report="$build/mutants/report.txt"
 : >"$report"
@@ -21,8 +22,12 @@ unit_tests() {
 
 run_row() {
   local id=$1 unit=$2 location=$3 old=$4 new=$5 target=$6
-  local copy="$MUTANT_BUILD/$id" tests binary result verdict test
+  local copy="$MUTANT_BUILD/$id" tests binary result verdict test row_cpu
   tests=$(unit_tests "$unit" "$target")
+  if grep -q "^$id " "$PROVED_LIST"; then
+    echo "$id $unit PROVED (equivalent, see $PROVED_LIST)"
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 tar -cf - | tar -xf - -C "$copy"
@@ -45,7 +50,8 @@ run_row() {
       verdict="NOT-RUN (no test $test)"
       break
     fi
-    if ! make -C "$copy" BUILD=build "build/$binary" >>"$copy/build.log" 2>&1; then
+    # A mutant runs a few short tests, so the C++ compile dominates and is done at -O0
+    if ! make -C "$copy" BUILD=build CXX_OPT=-O0 "build/$binary" >>"$copy/build.log" 2>&1; then
       verdict="NOT-RUN (build error, see $copy/build.log)"
       break
     fi
@@ -59,30 +65,38 @@ run_row() {
         ;;
     esac
   done
-  echo "$id $unit $verdict, $(cpu_seconds) CPU s"
+  cpu_seconds
+  echo "$id $unit $verdict, $row_cpu CPU s"
   rm -rf "$copy/build"
 }
 
-# CPU time of this row's builds and tests, from the shell's child times
+# CPU time of this row's builds and tests into row_cpu, from the shell's child times. The
+# times builtin must run in this shell, because in a pipe or a substitution it sees a fresh one.
 cpu_seconds() {
-  times | awk 'NR == 2 {
+  local file="$MUTANT_BUILD/times.$BASHPID"
+  times >"$file"
+  row_cpu=$(awk 'NR == 2 {
     total = 0
     for (field = 1; field <= 2; field++) {
       split($field, part, /[ms]/)
       total += part[1] * 60 + part[2]
     }
     printf "%.0f", total
-  }'
+  }' "$file")
+  rm -f "$file"
 }
+
 export -f run_row unit_tests cpu_seconds
-export MUTANT_BUILD=$build/mutants
+export MUTANT_BUILD=$build/mutants PROVED_LIST=dv/formal/equivalent_mutants.list
 
 grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit location class old new test; do
+  case "$rows" in "  " | *" $id "*) ;; *) continue ;; esac
   case "$units" in *" $unit "*) printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$location" "$old" "$new" "$test" ;; esac
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-2}" bash -c 'run_row "$@"' _ | tee "$report"
 
 killed=$(grep -c KILLED "$report")
 survived=$(grep -c SURVIVED "$report")
 not_run=$(grep -c NOT-RUN "$report")
-echo "mutants: $killed killed, $survived survived, $not_run not run"
-[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ "$killed" -gt 0 ]
+proved=$(grep -c PROVED "$report")
+echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $not_run not run"
+[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ $((killed + proved)) -gt 0 ]
