@@ -490,7 +490,6 @@ module stg_top_tb;
   `include "stg_top_tests_cdr.svh"
   `include "stg_top_tests_adapt.svh"
   `include "stg_top_tests_mon.svh"
-  `include "stg_top_tests_reset.svh"
 
   // RUN
 

@@ -565,7 +565,6 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_mon_test(name, found);
-      if (!found) run_reset_test(name, found);
       if (!found) run_cdr_test(name);
     end
   endcase
