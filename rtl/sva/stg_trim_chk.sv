@@ -92,6 +92,11 @@ module stg_trim_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     settled >= 2 |-> out_valid == valid_delay[1]);
 
+  // The blocks at the output in the first two cycles after reset entered during reset
+  a_valid_after_reset :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    settled < 2 |-> !out_valid);
+
   a_tag_latency :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     settled >= 2 |-> out_tag == tag_delay[1]);
