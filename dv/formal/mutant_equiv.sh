@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# Proves reset-value rows of dv/mutants/mutants.tsv sequentially equivalent with the Yosys equiv passes.
+# Proves rows of dv/mutants/mutants.tsv sequentially equivalent with the Yosys equiv passes.
 # Run from the repository root: dv/formal/mutant_equiv.sh M17 M24 M27
 set -u
-work=build/formal/equiv
+base=build/formal/equiv
 table=dv/mutants/mutants.tsv
 status=0
 
@@ -13,12 +13,32 @@ unit_sources() {
     stg_slicer) echo "$interfaces rtl/slicer/stg_slicer_lane.sv rtl/slicer/stg_slicer_prefix.sv rtl/slicer/stg_slicer_refs.sv" ;;
     stg_decode) echo "$interfaces" ;;
     stg_mlse) echo "$interfaces $(ls rtl/mlse/*.sv | grep -v '/stg_mlse\.sv$' | tr '\n' ' ')" ;;
+    stg_ffe_window) echo "$interfaces" ;;
+    stg_hist) echo "rtl/pkg/stg_pkg.sv rtl/common/stg_ram_1r1w.sv" ;;
+  esac
+}
+
+# Signals left unmatched: the mutated register, or every stage of the window shifter, whose
+# entries past the buffer differ but reach the window only with a main cursor of NT or more
+unmatched_names() {
+  local module=$1 old=$2 register step
+  case $module in
+    stg_ffe_window)
+      for step in 0 1 2 3 4 5; do echo "u_dut.g_shift[$step].shifted"; done
+      ;;
+    stg_hist)
+      printf '%s\n' u_dut.ram_rd_en u_dut.ram_rd_data u_dut.rd_data u_dut.u_ram.rd_data
+      ;;
+    *)
+      register=${old%%<=*}
+      echo "u_dut.${register// /}"
+      ;;
   esac
 }
 
 unit_variants() {
   case $1 in
-    stg_decode) echo "VARIANT_LR VARIANT_SR" ;;
+    stg_decode | stg_ffe_window) echo "VARIANT_LR VARIANT_SR" ;;
     *) echo "-" ;;
   esac
 }
@@ -40,11 +60,8 @@ for id in "$@"; do
     continue
   fi
 
-  # The mutated register stays unmatched, so only what it drives has to agree
-  register=${old%%<=*}
-  register=${register// /}
-
   for variant in $(unit_variants "$module"); do
+    work=$base/$id
     rm -rf "$work"
     mkdir -p "$work"
     cp "$file" "$work/gate.sv"
@@ -59,16 +76,24 @@ for id in "$@"; do
       {
         printf '%s\n' $(unit_sources "$module") "$source_file" "$wrapper" "--top ${module}_flat"
         [ "$variant" != - ] && echo "-G VARIANT=$variant"
+        # A mutant may read past the end of a vector, which slang rejects unless told
+        echo "-Wno-index-oob"
       } >"$work/$side.f"
     done
-    echo "u_dut.$register" >"$work/unmatched.txt"
+    unmatched_names "$module" "$old" >"$work/unmatched.txt"
     cat >"$work/equiv.ys" <<SCRIPT
 read_slang -f $work/gold.f
 prep -top ${module}_flat
+memory -nomap
+memory_map
+opt_clean
 rename ${module}_flat gold
 design -stash gold
 read_slang -f $work/gate.f
 prep -top ${module}_flat
+memory -nomap
+memory_map
+opt_clean
 rename ${module}_flat gate
 design -stash gate
 design -copy-from gold -as gold gold
@@ -76,8 +101,8 @@ design -copy-from gate -as gate gate
 equiv_make -blacklist $work/unmatched.txt gold gate equiv
 hierarchy -top equiv
 async2sync
-equiv_simple -seq 2
-equiv_induct -seq 4
+equiv_simple -undef -seq 2
+equiv_induct -undef -seq 4
 equiv_status -assert
 SCRIPT
     name=$id${variant#VARIANT}; name=${name%-}

@@ -1,0 +1,58 @@
+// FFE window with its interfaces opened into flat ports, for equivalence runs. Only main
+// cursors of 0 to NT - 1 are passed on, because the data is unspecified for larger ones.
+module stg_ffe_window_flat
+  import stg_pkg::*;
+#(
+    parameter  int unsigned LANES   = 16,
+    parameter  variant_e    VARIANT = VARIANT_LR,
+    localparam int unsigned NT      = ntaps(VARIANT),
+    localparam int unsigned WINDOW  = LANES + NT - 1
+) (
+    input  logic                                 clk_dsp,
+    input  logic                                 rst_dsp_n,
+    input  logic                                 in_valid,
+    input  logic                                 in_tag,
+    input  logic  [LANES-1:0][SAMPLE_W-1:0]      in_data,
+    input  set_t                                 set0,
+    input  set_t                                 set1,
+    input  logic                                 work_tag,
+    output logic  [WINDOW-1:0][SAMPLE_W-1:0]     window,
+    output coef_t [NT-1:0]                       coef,
+    output logic                                 block_valid,
+    output logic                                 block_tag
+);
+
+  function automatic set_t in_range(set_t set);
+    set_t result = set;
+    if (int'(set.shape.main) >= int'(NT)) result.shape.main = '0;
+    return result;
+  endfunction
+
+  stg_blk_if #(
+      .LANES(LANES),
+      .WIDTH(SAMPLE_W)
+  ) in_blk ();
+  stg_set_if sets ();
+
+  assign in_blk.valid  = in_valid;
+  assign in_blk.tag    = in_tag;
+  assign in_blk.data   = in_data;
+  assign sets.set0     = in_range(set0);
+  assign sets.set1     = in_range(set1);
+  assign sets.work_tag = work_tag;
+
+  stg_ffe_window #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_dut (
+      .clk_dsp    (clk_dsp),
+      .rst_dsp_n  (rst_dsp_n),
+      .in_blk     (in_blk.dst),
+      .sets       (sets.stage),
+      .window     (window),
+      .coef       (coef),
+      .block_valid(block_valid),
+      .block_tag  (block_tag)
+  );
+
+endmodule
