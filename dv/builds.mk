@@ -42,6 +42,10 @@ $(eval $(call vbuild,ctl_lr,stg_ctl_tb,-GSHORT_REACH=0,-f dv/unit/ctl/ctl.f))
 $(eval $(call vbuild,ctl_sr,stg_ctl_tb,-GSHORT_REACH=1,-f dv/unit/ctl/ctl.f))
 $(eval $(call vbuild,regs_header,stg_regs_header_tb,-Isw,rtl/pkg/stg_pkg.sv dv/unit/ctl/stg_ctl_tb_pkg.sv dv/unit/regs_header/stg_regs_header_tb.sv dv/unit/regs_header/stg_regs_header.c -CFLAGS -I$(CURDIR)/sw))
 
+# INPUT TRIM
+TRIM_SOURCES := $(IF_BLK) $(wildcard rtl/trim/*.sv) rtl/sva/stg_trim_chk.sv dv/unit/trim/stg_trim_tb.sv
+$(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES)))
+
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv
 $(eval $(call vbuild,ffe_lr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b0,$(FFE_SOURCES)))
