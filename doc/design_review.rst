@@ -236,3 +236,199 @@ Review of the clock recovery revision
        ramps and the gear shifts of ``*_cdr_*_wrap`` included; ``cdr_sr32_gear_ramp`` and
        ``cdr_lr32_gear_ramp`` force a gear shift onto a ramp in the unit testbench, with the
        step bound asserted on every cycle
+
+Mutant table
+------------
+
+Each row of ``dv/mutants/mutants.tsv`` is a one-line fault that ``make mutants`` applies to
+a copy of the tree. A row is killed when one of its unit's tests fails. It is proved when
+an equivalence run shows that no input sequence after reset tells it from the design
+(``dv/formal/equivalent_mutants.list``), and waived when neither holds and the reason is
+given here. The table gives the outcome of the last run of each row and the CPU seconds of
+its bench build at ``-O0`` and its tests on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 60 10
+
+   * - id
+     - unit
+     - outcome
+     - CPU s
+   * - M01
+     - ``stg_apb_regs``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M02
+     - ``stg_apb_regs``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M03
+     - ``stg_apb_regs``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M04
+     - ``stg_apb_regs``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M05
+     - ``stg_commit_ctrl``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M06
+     - ``stg_commit_ctrl``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M07
+     - ``stg_commit_ctrl``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M08
+     - ``stg_commit_ctrl``
+     - killed in the CI share, not rerun with this table
+     - 
+   * - M09
+     - ``stg_trim``
+     - killed by ``trim16_random``
+     - 33
+   * - M10
+     - ``stg_trim``
+     - not run
+     - 
+   * - M11
+     - ``stg_trim``
+     - killed by ``sr32_offset_sr``
+     - 569
+   * - M12
+     - ``stg_ffe``
+     - survived its tests, then proved equivalent with the Yosys equivalence passes (LR and SR), main cursor 0 to NT - 1
+     - 97
+   * - M13
+     - ``stg_ffe``
+     - proved equivalent with eqy
+     - 
+   * - M14
+     - ``stg_ffe``
+     - killed by ``ffe_lr16_shapes``
+     - 49
+   * - M15
+     - ``stg_ffe``
+     - proved equivalent with eqy
+     - 
+   * - M16
+     - ``stg_slicer``
+     - proved equivalent with eqy
+     - 
+   * - M17
+     - ``stg_slicer``
+     - proved equivalent with the Yosys equivalence passes
+     - 
+   * - M18
+     - ``stg_slicer``
+     - killed by ``sr32_sr_prbs31``
+     - 536
+   * - M19
+     - ``stg_slicer``
+     - not run
+     - 
+   * - M20
+     - ``stg_cdr``
+     - not run
+     - 
+   * - M21
+     - ``stg_cdr``
+     - not run (no bench time left)
+     - 
+   * - M22
+     - ``stg_cdr``
+     - not run (no bench time left)
+     - 
+   * - M23
+     - ``stg_cdr``
+     - not run (no bench time left)
+     - 
+   * - M24
+     - ``stg_decode``
+     - not run
+     - 
+   * - M25
+     - ``stg_decode``
+     - not run (no bench time left)
+     - 
+   * - M26
+     - ``stg_decode``
+     - not run (no bench time left)
+     - 
+   * - M27
+     - ``stg_mlse``
+     - survived its tests, not proved, waived
+     - 174
+   * - M28
+     - ``stg_mlse``
+     - killed by ``mlse16_random``
+     - 105
+   * - M29
+     - ``stg_mlse``
+     - line gone, waived
+     - 
+   * - M30
+     - ``stg_mlse``
+     - killed by ``mlse16_random``
+     - 96
+   * - M31
+     - ``stg_adapt``
+     - killed by ``adapt_lr16_random``
+     - 34
+   * - M32
+     - ``stg_adapt``
+     - killed by ``adapt_lr16_random``
+     - 38
+   * - M33
+     - ``stg_adapt``
+     - killed by ``adapt_lr16_random``
+     - 36
+   * - M34
+     - ``stg_adapt``
+     - killed by ``adapt_lr16_random``
+     - 40
+   * - M35
+     - ``stg_monitor``
+     - killed by ``mon32_hist_back_to_back``
+     - 90
+   * - M36
+     - ``stg_monitor``
+     - killed by ``mon32_hist_back_to_back``
+     - 88
+   * - M37
+     - ``stg_monitor``
+     - killed by ``mon32_prbs7``
+     - 97
+   * - M38
+     - ``stg_monitor``
+     - survived its tests
+     - 127
+   * - M39
+     - ``stg_seq``
+     - not run; no test moves the sequencer out of IDLE
+     - 
+   * - M40
+     - ``stg_seq``
+     - not run; no test moves the sequencer out of IDLE
+     - 
+   * - M41
+     - ``stg_seq``
+     - not run; no test moves the sequencer out of IDLE
+     - 
+   * - M42
+     - ``stg_seq``
+     - not run; no test moves the sequencer out of IDLE
+     - 
+
+We waive two rows:
+
+* M27: the reset value of ``previous_valid_1`` meets only ``valid[1]``, which is also
+  reset, so the window valid is 0 on the first cycle after reset either way. The
+  equivalence run on the 16-lane MLSE proved 187,410 of its 187,654 signals and then
+  stopped on the memory cells of the forward units (without undefined values), and aborted
+  with undefined values modelled. It is not proved.
+* M29: its line went with the MLSE split; no line of the design carries it now.
