@@ -293,12 +293,12 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 33
    * - M10
      - ``stg_trim``
-     - not run
-     - 
+     - killed by ``trim16_random``
+     - 29
    * - M11
      - ``stg_trim``
-     - killed by ``sr32_offset_sr``
-     - 569
+     - killed by ``trim16_random``
+     - 26
    * - M12
      - ``stg_ffe``
      - survived its tests, then proved equivalent with the Yosys equivalence passes (LR and SR), main cursor 0 to NT - 1
