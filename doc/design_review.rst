@@ -329,8 +329,8 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 536
    * - M19
      - ``stg_slicer``
-     - not run
-     - 
+     - killed by ``sr32_sr_prbs31``
+     - 381
    * - M20
      - ``stg_cdr``
      - not run
