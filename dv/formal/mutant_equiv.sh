@@ -18,8 +18,10 @@ unit_sources() {
   esac
 }
 
-# Signals left unmatched: the mutated register, or every stage of the window shifter, whose
-# entries past the buffer differ but reach the window only with a main cursor of NT or more
+# Signals left unmatched: the mutated register; every stage of the window shifter, whose
+# entries past the buffer differ but reach the window only with a main cursor of NT or more;
+# the histogram RAM read port and what it feeds, whose data is taken only with a read valid
+# or an update that read it
 unmatched_names() {
   local module=$1 old=$2 register step
   case $module in
@@ -27,7 +29,8 @@ unmatched_names() {
       for step in 0 1 2 3 4 5; do echo "u_dut.g_shift[$step].shifted"; done
       ;;
     stg_hist)
-      printf '%s\n' u_dut.ram_rd_en u_dut.ram_rd_data u_dut.rd_data u_dut.u_ram.rd_data
+      printf '%s\n' read_data u_dut.ram_rd_en u_dut.ram_rd_data u_dut.rd_data u_dut.u_ram.rd_en \
+        u_dut.u_ram.rd_data u_dut.base
       ;;
     *)
       register=${old%%<=*}
