@@ -333,8 +333,8 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 381
    * - M20
      - ``stg_cdr``
-     - not run
-     - 
+     - killed by ``sr32_sr_prbs31``
+     - 389
    * - M21
      - ``stg_cdr``
      - not run (no bench time left)
@@ -349,16 +349,16 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 
    * - M24
      - ``stg_decode``
-     - not run
+     - proved equivalent with the Yosys equivalence passes (LR and SR)
      - 
    * - M25
      - ``stg_decode``
-     - not run (no bench time left)
-     - 
+     - killed by ``sr32_sr_prbs31``
+     - 420
    * - M26
      - ``stg_decode``
-     - not run (no bench time left)
-     - 
+     - killed by ``sr32_latency_sr``
+     - 446
    * - M27
      - ``stg_mlse``
      - survived its tests, not proved, waived
@@ -432,3 +432,7 @@ We waive two rows:
   stopped on the memory cells of the forward units (without undefined values), and aborted
   with undefined values modelled. It is not proved.
 * M29: its line went with the MLSE split; no line of the design carries it now.
+
+M38 is not waived. It only adds histogram RAM reads whose data is never taken, so we expect
+it to be equivalent, but the equivalence run still finds unmatched signals fed by the read
+port (the last run stopped on the count sum) and has not proved it.
