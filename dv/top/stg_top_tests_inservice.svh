@@ -7,7 +7,7 @@ localparam int INSERVICE_LONG_TRACK = 4096;  // t_track that covers a commit wai
 localparam int STEADY_CYCLES = 2000;
 localparam int POST_CYCLES = 1000;
 localparam int MIN_REFERENCE_ERRORS = 50;
-localparam int BRINGUP_LIMIT = 40000;
+localparam int INSERVICE_BRINGUP_WAIT = 40000;
 localparam int REACQUIRE_LIMIT = 20000;
 localparam int TRACE_KEEP = 40000;
 
@@ -241,7 +241,7 @@ task automatic inservice_bringup(stg_taps_file taps, int coefficients[$]);
     seq_read(view);
     irq_status(word);
     if (word[EV_BRINGUP_DONE]) took = cycle - start;
-  end while (took < 0 && cycle - start < BRINGUP_LIMIT);
+  end while (took < 0 && cycle - start < INSERVICE_BRINGUP_WAIT);
   seq_read(view);
   reg_read(REG_SNAP_BRINGUP, word);
   $display("bring-up: done seen %0d cycles after START, SNAP_BRINGUP %0d cycles, %0d flips, states seen: %s",
