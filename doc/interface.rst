@@ -505,19 +505,27 @@ Loop filter
 ~~~~~~~~~~~
 
 The loop keeps the phase ``theta`` (23 bits unsigned, 7 integer bits, wrapping modulo 128
-codes) and the frequency ``f`` (20 bits signed, codes per cycle with 16 fraction bits,
-limited to ``±FREQ_MAX`` = ±402,653, which is ±6.144 codes per cycle or ±300 ppm). Both
-reset to 0. The gains come from the GEAR group of the set named by the detector block's
-tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
+codes) and the frequency integrator ``F`` (35 bits signed, codes per cycle with 31
+fraction bits, limited to ``±(FREQ_MAX << 15)``). Both reset to 0. The frequency ``f``
+(20 bits signed, codes per cycle with 16 fraction bits) is ``F`` rounded to the nearest
+multiple of 2^-16, halves upwards, so it stays within ``±FREQ_MAX`` = ±402,653, which is
+±6.144 codes per cycle or ±300 ppm. ``FREQ_ACC_FRAC`` = 15 is the number of integrator
+bits below the LSB of ``f``. The gains come from the GEAR group of the set named by the
+detector block's tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
 
 .. code-block:: text
 
    p     = clamp(sh(pd_in, kp) + r, -(pmax << 12), +(pmax << 12))
-   i     = sh(pd_in, ki)
-   aid   = faid_en ? (late slip ? -(faid_step << 6) : early slip ? (faid_step << 6) : 0) : 0
+   i     = pd_in << (31 - ki)
+   aid   = faid_en ? (late slip ? -(faid_step << 21) : early slip ? (faid_step << 21) : 0) : 0
    theta = (theta + f + p) mod 2^23
-   f     = clamp(f + i + aid, -FREQ_MAX, +FREQ_MAX)
+   F     = clamp(F + i + aid, -(FREQ_MAX << 15), +(FREQ_MAX << 15))
+   f     = (F + 2^14) >>> 15
    pi_code = theta[22:16], registered once more
+
+The integral step ``i`` is exact for every ``ki``, so small detector sums accumulate.
+A step floored to the LSB of ``f`` turns every sum below ``2^(ki - 16)`` into 0 or -1,
+which with ``ki`` = 25 left a static phase error of about 4 codes.
 
 ``r`` is the escape ramp (``esc_step << 12`` while a ramp applies to the block, else 0),
 and the slips are those classified on the same block (see `Eye runs and cycle slips`_).
@@ -525,19 +533,19 @@ For a block that the ramp applies to, the loop filter uses 0 in place of ``pd_in
 ``p = clamp(r)`` and ``i = 0``); the eye state, the run classifier and the lock window
 still use ``pd_in``. Otherwise the detector at a false zero pulls against the ramp, and at
 160 lanes ``p`` and ``i`` cancel it.
-``theta`` uses the old value of ``f``. The ``pd_in`` of a block captured on input edge n
-updates ``theta`` on edge n + L - 2 and so reaches ``pi_code`` after edge n + L - 1,
-where L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps the code
+``theta`` uses the ``f`` of the old ``F``. The ``pd_in`` of a block captured on input edge
+n updates ``theta`` and ``F`` on edge n + L - 2 and so reaches ``pi_code`` after edge
+n + L - 1, where L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps the code
 step within one code of the frequency path's own step ``floor(theta + f) -
 floor(theta)``; this is the phase-code step bound. Because the ramp is inside the clamp,
 the bound holds during a ramp too. The tracking gear keeps ``pmax`` <= 16.
 
-With ``cdr_manual`` = 1, ``f`` holds, ``p`` and the aid are not applied, and ``theta``
+With ``cdr_manual`` = 1, ``F`` holds, ``p`` and the aid are not applied, and ``theta``
 moves one code per cycle towards ``manual_code``: with ``dist`` the 7-bit signed value of
 ``manual_code - theta[22:16]``, ``theta`` gains 1.0 when ``dist > 0``, loses 1.0 when
 ``dist < 0`` and holds when it is 0 (fraction unchanged). Leaving manual mode continues
-from the current ``theta`` and ``f``, so neither switch steps the code. No commit writes
-``theta`` or ``f``.
+from the current ``theta`` and ``F``, so neither switch steps the code. No commit writes
+``theta`` or ``F``.
 
 Eye runs and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~

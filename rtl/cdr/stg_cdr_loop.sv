@@ -18,19 +18,24 @@ module stg_cdr_loop
   localparam int unsigned SCALED_W = PD_W + PHASE_FRAC;  // pd_in * 2^16
   localparam int unsigned LIMIT_W = 8 + PMAX_SHIFT;
   localparam int unsigned PROP_W = LIMIT_W + 1;
-  localparam int unsigned INT_W = FREQ_W + 2;
-  localparam int unsigned AID_W = 8 + FAID_SHIFT + 1;
-  localparam int unsigned FREQ_SUM_W = INT_W + 1;
+  localparam int unsigned ACC_FRAC = PHASE_FRAC + FREQ_ACC_FRAC;  // integrator fraction bits
+  localparam int unsigned ACC_W = FREQ_W + FREQ_ACC_FRAC;
+  localparam int unsigned SCALED_I_W = PD_W + ACC_FRAC;
+  localparam int unsigned INT_W = ACC_W + 2;
+  localparam int unsigned AID_W = 8 + FAID_SHIFT + FREQ_ACC_FRAC + 1;
+  localparam int unsigned ACC_SUM_W = INT_W + 1;
 
   localparam logic signed [INT_W-1:0] INT_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
   localparam logic signed [INT_W-1:0] INT_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
-  localparam logic signed [FREQ_SUM_W-1:0] FREQ_HIGH = FREQ_SUM_W'(FREQ_MAX);
-  localparam logic signed [FREQ_SUM_W-1:0] FREQ_LOW = -FREQ_SUM_W'(FREQ_MAX);
+  localparam logic signed [ACC_SUM_W-1:0] ACC_HIGH = ACC_SUM_W'(FREQ_MAX) <<< FREQ_ACC_FRAC;
+  localparam logic signed [ACC_SUM_W-1:0] ACC_LOW = -(ACC_SUM_W'(FREQ_MAX) <<< FREQ_ACC_FRAC);
+  localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (FREQ_ACC_FRAC - 1);
   localparam logic [THETA_W-1:0] CODE_STEP = THETA_W'(1) << PHASE_FRAC;
 
   logic signed [SCALED_W-1:0] scaled;
   logic signed [SCALED_W-1:0] scaled_p;
-  logic signed [SCALED_W-1:0] scaled_i;
+  logic signed [SCALED_I_W-1:0] scaled_acc;  // pd_in * 2^31
+  logic signed [SCALED_I_W-1:0] scaled_i;
   logic signed [SCALED_W-1:0] pushed;  // proportional step plus the escape ramp
   logic signed [PROP_W-1:0] limit;
   logic signed [PROP_W-1:0] proportional;
@@ -49,13 +54,16 @@ module stg_cdr_loop
   logic [THETA_W-1:0] theta_auto;
   logic [THETA_W-1:0] theta_manual;
   logic [PI_W-1:0] distance;
-  logic signed [FREQ_SUM_W-1:0] freq_sum;
-  logic signed [FREQ_W-1:0] freq_auto;
+  logic signed [ACC_W-1:0] integrator;  // f with FREQ_ACC_FRAC more fraction bits
+  logic signed [ACC_W-1:0] rounded;
+  logic signed [ACC_SUM_W-1:0] acc_sum;
+  logic signed [ACC_W-1:0] acc_auto;
 
   // PROPORTIONAL AND INTEGRAL PATHS
   assign scaled = {pd_in, {PHASE_FRAC{1'b0}}};
   assign scaled_p = scaled >>> gear.kp;
-  assign scaled_i = scaled >>> gear.ki;
+  assign scaled_acc = {pd_in, {ACC_FRAC{1'b0}}};
+  assign scaled_i = scaled_acc >>> gear.ki;
   assign limit = PROP_W'({gear.pmax, {PMAX_SHIFT{1'b0}}});
   assign pushed = scaled_p + SCALED_W'(ramp);
 
@@ -69,11 +77,12 @@ module stg_cdr_loop
     end
   end
 
-  // An integral step beyond 22 bits clamps f in any case, so it is saturated here.
+  // The integral step is exact for every ki. A step beyond INT_W bits clamps the integrator
+  // in any case, so it is saturated here.
   always_comb begin
-    if (scaled_i > SCALED_W'(INT_MAX)) begin
+    if (scaled_i > SCALED_I_W'(INT_MAX)) begin
       integral = INT_MAX;
-    end else if (scaled_i < SCALED_W'(INT_MIN)) begin
+    end else if (scaled_i < SCALED_I_W'(INT_MIN)) begin
       integral = INT_MIN;
     end else begin
       integral = INT_W'(scaled_i);
@@ -81,7 +90,7 @@ module stg_cdr_loop
   end
 
   // FREQUENCY AID
-  assign aid_step = AID_W'({gear.faid_step, {FAID_SHIFT{1'b0}}});
+  assign aid_step = AID_W'({gear.faid_step, {(FAID_SHIFT + FREQ_ACC_FRAC) {1'b0}}});
 
   always_comb begin
     aid = '0;
@@ -123,27 +132,32 @@ module stg_cdr_loop
     end
   end
 
-  assign freq_sum = FREQ_SUM_W'(freq) + FREQ_SUM_W'(integral_3) + FREQ_SUM_W'(aid_3);
+  // INTEGRATOR
+  assign acc_sum = ACC_SUM_W'(integrator) + ACC_SUM_W'(integral_3) + ACC_SUM_W'(aid_3);
 
   always_comb begin
-    if (freq_sum > FREQ_HIGH) begin
-      freq_auto = FREQ_W'(FREQ_HIGH);
-    end else if (freq_sum < FREQ_LOW) begin
-      freq_auto = FREQ_W'(FREQ_LOW);
+    if (acc_sum > ACC_HIGH) begin
+      acc_auto = ACC_W'(ACC_HIGH);
+    end else if (acc_sum < ACC_LOW) begin
+      acc_auto = ACC_W'(ACC_LOW);
     end else begin
-      freq_auto = FREQ_W'(freq_sum);
+      acc_auto = ACC_W'(acc_sum);
     end
   end
+
+  // f is the integrator rounded to nearest, half up; the clamp keeps it within FREQ_MAX
+  assign rounded = integrator + ROUND_HALF;
+  assign freq = FREQ_W'(rounded >>> FREQ_ACC_FRAC);
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       theta <= '0;
-      freq  <= '0;
+      integrator <= '0;
     end else if (manual) begin
       theta <= theta_manual;
     end else begin
       theta <= theta_auto;
-      freq  <= freq_auto;
+      integrator <= acc_auto;
     end
   end
 

@@ -43,6 +43,7 @@ package stg_pkg;
   localparam int unsigned THETA_W = PI_W + PHASE_FRAC;
   localparam int unsigned FREQ_W = 20;  // codes per cycle, 16 fraction bits
   localparam int signed FREQ_MAX = 402653;  // 6.144 codes per cycle, 300 ppm
+  localparam int unsigned FREQ_ACC_FRAC = 15;  // integrator bits below the LSB of f
   localparam int unsigned PMAX_SHIFT = 12;  // pmax field unit 1/16 code
   localparam int unsigned FAID_SHIFT = 6;  // faid_step field unit 2^-10 code per cycle
   localparam int unsigned EYE_LANES = 16;  // lanes of the closed count

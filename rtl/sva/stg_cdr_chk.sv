@@ -28,6 +28,9 @@ module stg_cdr_chk
     input logic [THETA_W-1:0] theta,
     input logic manual,
     input logic signed [FREQ_W-1:0] freq,
+    input logic signed [FREQ_W+FREQ_ACC_FRAC-1:0] integrator,
+    input logic late,
+    input logic early,
     input logic [PI_W-1:0] pi_code,
     input logic slip_late,
     input logic slip_early
@@ -36,6 +39,8 @@ module stg_cdr_chk
   localparam int unsigned SUM_DELAY = LAT_PD - 1;  // in_dec to the stage 3 input
   localparam int unsigned STEP_PMAX = 16;  // largest pmax covered by the step bound
   localparam longint THETA_MOD = longint'(1) << THETA_W;
+  localparam int unsigned ACC_FRAC = PHASE_FRAC + FREQ_ACC_FRAC;
+  localparam longint ACC_LIMIT = longint'(FREQ_MAX) <<< FREQ_ACC_FRAC;
 
   function automatic longint detector(sym_t [LANES-1:0] sym, err_t [LANES-1:0] err);
     longint sum;
@@ -64,6 +69,21 @@ module stg_cdr_chk
     return (scaled > limit) ? limit : ((scaled < -limit) ? -limit : scaled);
   endfunction
 
+  // Exact integral step plus the aid, in integrator units
+  function automatic longint integral_step(longint pd, logic late_slip, logic early_slip,
+                                           gear_grp_t gear);
+    longint step;
+    step = (pd <<< ACC_FRAC) >>> gear.ki;
+    if (gear.faid_en && late_slip) step -= longint'(gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
+    else if (gear.faid_en && early_slip)
+      step += longint'(gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
+    return step;
+  endfunction
+
+  function automatic longint clamp_integrator(longint value);
+    return (value > ACC_LIMIT) ? ACC_LIMIT : ((value < -ACC_LIMIT) ? -ACC_LIMIT : value);
+  endfunction
+
   // Signed difference of two phase codes, modulo 128
   function automatic int code_offset(logic [PI_W-1:0] to_code, logic [PI_W-1:0] from_code);
     logic [PI_W-1:0] difference;
@@ -81,6 +101,8 @@ module stg_cdr_chk
   longint proportional_q;  // p of the block in the loop stage
   logic step_bounded_q;
   logic [THETA_W-1:0] theta_expected_q;  // theta + f + p of the last update
+  longint integral_q;  // i + aid of the block in the loop stage
+  longint integrator_expected_q;
   logic [PI_W-1:0] freq_code_q;  // floor(theta + f) of the last update
   logic [PI_W-1:0] code_q;
   int settled;
@@ -102,6 +124,8 @@ module stg_cdr_chk
     proportional_q <= proportional(longint'(pd_loop), longint'(ramp), gear);
     step_bounded_q <= gear.pmax <= 8'(STEP_PMAX);
     theta_expected_q <= THETA_W'(longint'(theta) + longint'(freq) + proportional_q + THETA_MOD);
+    integral_q <= integral_step(longint'(pd_loop), late, early, gear);
+    integrator_expected_q <= clamp_integrator(longint'(integrator) + integral_q);
     freq_code_q <= PI_W'((longint'(theta) + longint'(freq) + THETA_MOD) >> PHASE_FRAC);
     code_q <= theta[THETA_W-1-:PI_W];
     if (!rst_dsp_n) begin
@@ -142,6 +166,14 @@ module stg_cdr_chk
   a_phase_recurrence :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     (settled > LAT_PD) && !manual |=> theta == theta_expected_q);
+
+  a_integrator_recurrence :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > LAT_PD) && !manual |=> longint'(integrator) == integrator_expected_q);
+
+  a_freq_rounded :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    longint'(freq) == ((longint'(integrator) + (longint'(1) <<< (FREQ_ACC_FRAC - 1))) >>> FREQ_ACC_FRAC));
 
   a_step_bound :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -235,6 +267,9 @@ bind stg_cdr stg_cdr_chk #(
     .theta(u_loop.theta),
     .manual(u_loop.manual),
     .freq(freq),
+    .integrator(u_loop.integrator),
+    .late(late),
+    .early(early),
     .pi_code(pi_code),
     .slip_late(slip_late),
     .slip_early(slip_early)
