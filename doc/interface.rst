@@ -495,6 +495,11 @@ Lane 0 is left out of ``pd_sum``, so the detector needs nothing from the previou
 ``c`` is the closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other
 clock-recovery field come from the set named by the block's tag.
 
+A block captured on input edge n is at the loop filter input on the cycle that ends with
+edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
+``pd_in`` updates ``theta`` and ``F``. Every clock-recovery timing rule below that names
+the loop filter input means this cycle.
+
 The loop takes in a block when it is valid and the input ``cdr_hold`` is 0 on the cycle
 the block is at the loop filter input. ``pd_in = pd_sum`` for a block taken in and 0
 otherwise. While ``cdr_hold`` is 1, ``theta`` therefore keeps moving by ``f``, and ``f``,
@@ -637,9 +642,11 @@ Lock (reset 0) rises at the end of ``lock_good + 1`` consecutive good windows an
 the end of a bad window. A window that is both good and bad counts as bad, and a window
 that is not good restarts the count of good windows. A block at the loop filter input
 on cycle t is accumulated on the edge that ends cycle t + 1, the window is judged on
-cycle t + 2 and lock changes on the edge that ends it. ``drift`` compares ``f`` on the
-judging cycle with ``f`` on the previous judging cycle (0 after reset), so it includes the
-window's last update. The fall of lock is the loss-of-lock event. Requiring a window free
+cycle t + 2 and lock changes on the edge that ends it. For a window whose last block was
+captured on input edge n, these are edges n + L - 2 and n + L - 1. ``drift`` compares
+``f`` on the judging cycle with ``f`` on the previous judging cycle (0 after reset). The
+``f`` of the judging cycle is the one after edge n + L - 2, so it includes the window's
+last update and no later one. The fall of lock is the loss-of-lock event. Requiring a window free
 of slips and an open eye keeps lock from being declared, or held, while the loop slips
 cycles or sits on a false zero.
 
@@ -661,7 +668,9 @@ counts its blocks. While it is on, for each block at the loop filter input:
 The ramp therefore moves ``theta`` later by ``esc_step`` sixteenths of a code per cycle
 (within the clamp with ``p``) and stops at the first open block that it can have caused.
 A ramp ends on the edge that ends the cycle of the block that ends it, and the 32-cycle
-mask counts from that edge. A DSP reset ends a ramp.
+mask counts from that edge. A DSP reset ends a ramp. A ramp started by a window whose last
+block was captured on input edge n starts on edge n + L - 1, and the first block it can
+apply to was captured on edge n + 3.
 
 Measured S-curve and eye
 ~~~~~~~~~~~~~~~~~~~~~~~~
