@@ -147,6 +147,8 @@ module stg_cdr_tb;
   real freq_last;
   bit source_on = 1'b0;
   bit channel_off = 1'b0;  // blocks of zero signal
+  real sj_ui = 0.0;  // sinusoidal jitter of the closed-loop runs
+  real sj_per_symbol = 1.0e-5;
 
   int failures = 0;
   string first_failure = "";
@@ -253,6 +255,12 @@ module stg_cdr_tb;
     set.shape.main  = 5'(taps.main);
     set.mlse.enable = 1'b0;
     if ($value$plusargs("faid_step=%d", override)) set.gear.faid_step = 8'(override);
+    if ($value$plusargs("kp=%d", override)) set.gear.kp = 5'(override);
+    if ($value$plusargs("ki=%d", override)) set.gear.ki = 5'(override);
+    if ($value$plusargs("lock_pd_thr=%d", override)) set.ctrl.lock_pd_thr = 16'(override);
+    if ($value$plusargs("lock_window=%d", override)) set.ctrl.lock_window = 4'(override);
+    if ($value$plusargs("lock_good=%d", override)) set.ctrl.lock_good = 2'(override);
+    if ($value$plusargs("lock_f_thr=%d", override)) set.ctrl.lock_f_thr = 16'(override);
     return set;
   endfunction
 
@@ -262,6 +270,8 @@ module stg_cdr_tb;
     tx.set_fir(taps.tx_fir, taps.tx_main);
     channel = new(tx, {cases_dir(), "/pulse_", variant, ".txt"}, channel_seed + 1);
     channel.ppm = ppm;
+    channel.sj_amplitude = sj_ui;
+    channel.sj_frequency = sj_per_symbol;
     pi = new(PI_LATENCY);
     adc = new(channel, pi, channel_seed + 2);
     sink = new(tx);
@@ -347,10 +357,13 @@ module stg_cdr_tb;
     return (VARIANT == VARIANT_LR) ? 56 : 62;
   endfunction
 
-  // Sampling phase against the channel, in codes modulo 128, from the PI and the drift
+  // Sampling phase against the channel, in codes modulo 128, from the PI, the drift and the
+  // jitter of the last sample
   function automatic int channel_phase();
     real drift = real'(channel.sample_count) * channel.ppm * 1.0e-6 * PI_STEPS;
-    longint whole = longint'($floor(real'(pi.phase) + drift + 0.5));
+    real cycles = real'(channel.sample_count - 1) * channel.sj_frequency;
+    real jitter = channel.sj_amplitude * $sin(2.0 * 3.141592653589793 * (cycles - $floor(cycles)));
+    longint whole = longint'($floor(real'(pi.phase) + drift + jitter * PI_STEPS + 0.5));
     return int'(((whole % PI_STEPS) + PI_STEPS) % PI_STEPS);
   endfunction
 
@@ -360,7 +373,11 @@ module stg_cdr_tb;
     return (distance >= PI_STEPS / 2) ? distance - PI_STEPS : distance;
   endfunction
 
-  // Loop mode from a start code reached in manual mode; the flip to set 1 starts the clock
+  // Loop mode from a start code reached in manual mode; the flip to set 1 starts the clock.
+  // With data_at_flip the walk runs without data and the channel starts with loop mode, as
+  // in the top-level tests, so the first lock window starts with the first block.
+  bit data_at_flip = 1'b0;
+
   task automatic start_loop(int start_code, real ppm, set_t loop_set);
     reset_dut();
     set0 = loop_set;
@@ -372,11 +389,12 @@ module stg_cdr_tb;
     slips_late_seen = 0;
     slips_early_seen = 0;
     ramp_cycles = 0;
-    source_on = 1'b1;
+    source_on = !data_at_flip;
     while (int'(pi_code) != start_code) wait_cycles(1);
     wait_cycles(PI_LATENCY + 30);
     @(negedge clk_dsp);
     bench_tag = 1'b1;
+    source_on = 1'b1;
   endtask
 
   task automatic wait_lock(int limit, output longint lock_time);
@@ -434,6 +452,14 @@ module stg_cdr_tb;
     for (int start = 0; start < 8; start++) begin
       check_acquire("acquire", 16 * start, ppm);
     end
+  endtask
+
+  // 0.1 UI of sinusoidal jitter on top of the frequency offset, from codes 0 and 64
+  task automatic test_acquire_jitter(real ppm);
+    sj_ui = 0.1;
+    data_at_flip = 1'b1;
+    check_acquire("acquire with SJ", 0, ppm);
+    check_acquire("acquire with SJ", 64, ppm);
   endtask
 
   // Stable false zeros of the sweep, below and above the eye
@@ -496,6 +522,9 @@ module stg_cdr_tb;
     $display("gear_ramp: %0d code steps checked by the bench", step_checked);
   endtask
 
+  localparam int LOCK_BLOCKS = 1024;  // default lock window
+  localparam int RELOCK_WINDOWS = 4;
+
   // Lock at the eye, tracking gear, then one UI of channel phase in 64 cycles each way
   task automatic test_slip();
     longint lock_time;
@@ -514,18 +543,23 @@ module stg_cdr_tb;
       longint early_before = slips_early_seen;
       longint sink_before = sink.slips;
       longint waited = 0;
-      bit lock_fell = 1'b0;
+      longint fell_at = -1;
+      longint relocked_at = -1;
+      bit lock_fell;
       phase_push  = pushes[i];
       push_cycles = 64;
-      while (waited < 3000) begin
+      while (waited < 3000 ||
+             (fell_at >= 0 && relocked_at < 0 && cycle - fell_at < RELOCK_WINDOWS * LOCK_BLOCKS)) begin
         wait_cycles(1);
         waited++;
-        if (!lock) lock_fell = 1'b1;
+        if (!lock && fell_at < 0) fell_at = cycle;
+        if (lock && fell_at >= 0 && relocked_at < 0) relocked_at = cycle;
       end
+      lock_fell = fell_at >= 0;
       $display(
-          "slip: push %0d codes per cycle: %0d late and %0d early slips counted, lock fell %0d, sink slips %0d, lock now %0d",
+          "slip: push %0d codes per cycle: %0d late and %0d early slips counted, lock fell %0d, sink slips %0d, lock again in the tracking gear after %0d cycles",
           pushes[i], slips_late_seen - late_before, slips_early_seen - early_before, lock_fell,
-          sink.slips - sink_before, lock);
+          sink.slips - sink_before, (relocked_at >= 0) ? relocked_at - fell_at : -1);
       expect_that(sink.slips - sink_before == 1, $sformatf(
                   "slip: the channel slipped one symbol (sink saw %0d)", sink.slips - sink_before));
       if (pushes[i] > 0) begin
@@ -536,6 +570,9 @@ module stg_cdr_tb;
                     "slip: one early slip counted for an earlier sampling phase");
       end
       expect_that(lock_fell, "slip: loss of lock follows the slip");
+      expect_that(relocked_at >= 0, $sformatf(
+                  "slip: lock again in the tracking gear within %0d lock windows of its fall",
+                  RELOCK_WINDOWS));
 
       // Re-acquisition as the sequencer does it, then back to tracking
       flip_to(taps_set(1'b0));
@@ -712,6 +749,8 @@ module stg_cdr_tb;
       "acquire_m200ppm": test_acquire(-200.0);
       "acquire_p300ppm": test_acquire(300.0);
       "acquire_m300ppm": test_acquire(-300.0);
+      "acquire_p200_sj": test_acquire_jitter(200.0);
+      "acquire_m200_sj": test_acquire_jitter(-200.0);
       "escape": test_escape();
       "gear_ramp": test_gear_ramp();
       "slip": test_slip();
