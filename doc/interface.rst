@@ -646,9 +646,29 @@ cycle t + 2 and lock changes on the edge that ends it. For a window whose last b
 captured on input edge n, these are edges n + L - 2 and n + L - 1. ``drift`` compares
 ``f`` on the judging cycle with ``f`` on the previous judging cycle (0 after reset). The
 ``f`` of the judging cycle is the one after edge n + L - 2, so it includes the window's
-last update and no later one. The fall of lock is the loss-of-lock event. Requiring a window free
-of slips and an open eye keeps lock from being declared, or held, while the loop slips
-cycles or sits on a false zero.
+last update and no later one. The fall of lock is the loss-of-lock event. Requiring a
+window free of slips and an open eye keeps lock from being declared, or held, while the
+loop slips cycles or sits on a false zero.
+
+The acquisition defaults ``ki`` = 21 and ``lock_pd_thr`` = 128 were chosen from runs of
+the clock-recovery unit testbench at 160 lanes, ±200 ppm and 0.1 UI of sinusoidal jitter
+at 10^-5 of the symbol rate (531 kHz), from start codes 0 and 64:
+
+* After the last slip that the aid acts on, the proportional path carries the remaining
+  frequency error, so the window mean of ``pd_in`` is about that error times 2^kp. The
+  integral path removes the error with a time constant of about 2^(ki - kp) cycles.
+* With ``ki`` = 22 and ``lock_pd_thr`` = 64 the mean stayed above 64 until the fifth to
+  seventh window, and lock came in the eighth, after 8,208 cycles (SR at +200 ppm) and
+  8,209 (LR at both signs), past ``t_acq``.
+* With ``ki`` = 21 the mean falls below 64 by the third or fourth window. The jitter that
+  the loop does not follow within a window then adds up to 94 to the mean in both
+  variants, so a threshold of 64 still failed two of every four settled windows.
+* With both defaults lock came after 4,113 cycles at +200 ppm and 5,137 at -200 ppm, and
+  the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and ±300 ppm,
+  escapes, slips) still lock within 8,192 cycles.
+
+``lock_pd_thr`` stays below ``lol_pd_thr`` = 256, and the slip and eye conditions, which
+keep lock off a slipping loop and a false zero, are unchanged.
 
 False-lock escape
 ~~~~~~~~~~~~~~~~~
@@ -1210,7 +1230,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 12, 1, 6, 48
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
-     - 10, 1, 1, 64
+     - 10, 1, 1, 128
    * - 16
      - [15:0] lol_pd_thr, [31:16] lock_f_thr
      - 256, 4096
@@ -1219,7 +1239,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 16384, 4
    * - 18, 19
      - acquisition gear preset, laid out as bank words 29 and 30
-     - kp 12, ki 22, pmax 64, faid_en 1, faid_step 255
+     - kp 12, ki 21, pmax 64, faid_en 1, faid_step 255
    * - 20, 21
      - tracking gear preset, laid out as bank words 29 and 30
      - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0
