@@ -101,9 +101,11 @@ First review
      - A frequency aid in the acquisition gear steps ``f`` on detected cycle slips, with an
        acquisition timer of 8,192 cycles.
      - ``make test``: ``*160_cdr_*_p100ppm`` to ``*160_cdr_*_m300ppm`` (lock from codes 0
-       and 64 within 8,192 cycles, worst 7,220 in both variants); with 0.1 UI jitter at
-       ±200 ppm lock comes at 8,216 cycles (``*_200_sj``, known failures); bring-up within
-       2^15 cycles is not yet covered
+       and 64 within 8,192 cycles, worst 7,220 in both variants, measured before the
+       acquisition gain change and waiting for the reference model now); with 0.1 UI
+       jitter at ±200 ppm the 160-lane clock-recovery unit testbench locks within 5,137
+       cycles (``make test-cdr``: ``cdr_*160_acquire_*_sj``); bring-up within 2^15 cycles
+       is not yet covered
    * - DR-12
      - medium
      - At LANES = 16 the LR FFE and the MLSE each exceed the 40,000 cells that the layout
@@ -205,8 +207,9 @@ Review of the clock recovery revision
        the frequency aid and loss of lock.
      - ``make test``: ``sr160_cdr_sr_slip``, ``lr160_cdr_lr_slip`` (the channel phase
        moves by one UI in each direction in the tracking gear). Each move gives one slip of
-       the right direction and ends lock; the tests fail on the relock in the tracking gear,
-       see the known failures. ``cdr_*32_slip`` in the clock-recovery unit testbench
+       the right direction and ends lock; they wait for the reference model, see the known
+       failures. ``cdr_*32_slip`` and ``cdr_*160_slip`` in the clock-recovery unit
+       testbench also require lock again in the tracking gear within four windows
    * - DR-15
      - high
      - A fixed half-UI kick out of a false lock lands on the second false zero when the

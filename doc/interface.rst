@@ -657,12 +657,13 @@ at 10^-5 of the symbol rate (531 kHz), from start codes 0 and 64:
 * After the last slip that the aid acts on, the proportional path carries the remaining
   frequency error, so the window mean of ``pd_in`` is about that error times 2^kp. The
   integral path removes the error with a time constant of about 2^(ki - kp) cycles.
-* With ``ki`` = 22 and ``lock_pd_thr`` = 64 the mean stayed above 64 until the fifth to
-  seventh window, and lock came in the eighth, after 8,208 cycles (SR at +200 ppm) and
-  8,209 (LR at both signs), past ``t_acq``.
+* With ``ki`` = 22 and ``lock_pd_thr`` = 64 lock came in the eighth window, after 8,208
+  cycles (SR) and 8,209 (LR) at both signs, past ``t_acq``. In the traced runs (SR at
+  +200 ppm, LR at both signs) the mean stayed above 64 until the fifth to seventh window.
 * With ``ki`` = 21 the mean falls below 64 by the third or fourth window. The jitter that
   the loop does not follow within a window then adds up to 94 to the mean in both
-  variants, so a threshold of 64 still failed two of every four settled windows.
+  variants, so a threshold of 64 still failed two of the first four or five settled
+  windows in each run.
 * With both defaults lock came after 4,113 cycles at +200 ppm and 5,137 at -200 ppm, and
   the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and ±300 ppm,
   escapes, slips) still lock within 8,192 cycles.
