@@ -74,7 +74,8 @@ module stg_cdr_chk
                                            gear_grp_t gear);
     longint step;
     step = (pd <<< ACC_FRAC) >>> gear.ki;
-    if (gear.faid_en && late_slip) step -= longint'(gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
+    if (gear.faid_en && late_slip)
+      step -= longint'(gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
     else if (gear.faid_en && early_slip)
       step += longint'(gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
     return step;

@@ -572,7 +572,8 @@ module stg_cdr_tb;
       expect_that(lock_fell, "slip: loss of lock follows the slip");
       expect_that(relocked_at >= 0, $sformatf(
                   "slip: lock again in the tracking gear within %0d lock windows of its fall",
-                  RELOCK_WINDOWS));
+                  RELOCK_WINDOWS
+                  ));
 
       // Re-acquisition as the sequencer does it, then back to tracking
       flip_to(taps_set(1'b0));
