@@ -664,9 +664,9 @@ at 10^-5 of the symbol rate (531 kHz), from start codes 0 and 64:
   the loop does not follow within a window then adds up to 94 to the mean in both
   variants, so a threshold of 64 still failed two of the first four or five settled
   windows in each run.
-* With both defaults lock came after 4,113 cycles at +200 ppm and 5,137 at -200 ppm, and
-  the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and ±300 ppm,
-  escapes, slips) still lock within 8,192 cycles.
+* With both defaults lock came after at most 4,113 cycles at +200 ppm and 5,137 at
+  -200 ppm, and the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and
+  ±300 ppm, escapes, slips) still lock within 8,192 cycles.
 
 ``lock_pd_thr`` stays below ``lol_pd_thr`` = 256, and the slip and eye conditions, which
 keep lock off a slipping loop and a false zero, are unchanged.
