@@ -495,6 +495,11 @@ Lane 0 is left out of ``pd_sum``, so the detector needs nothing from the previou
 ``c`` is the closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other
 clock-recovery field come from the set named by the block's tag.
 
+A block captured on input edge n is at the loop filter input on the cycle that ends with
+edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
+``pd_in`` updates ``theta`` and ``F``. Every clock-recovery timing rule below that names
+the loop filter input means this cycle.
+
 The loop takes in a block when it is valid and the input ``cdr_hold`` is 0 on the cycle
 the block is at the loop filter input. ``pd_in = pd_sum`` for a block taken in and 0
 otherwise. While ``cdr_hold`` is 1, ``theta`` therefore keeps moving by ``f``, and ``f``,
@@ -505,19 +510,27 @@ Loop filter
 ~~~~~~~~~~~
 
 The loop keeps the phase ``theta`` (23 bits unsigned, 7 integer bits, wrapping modulo 128
-codes) and the frequency ``f`` (20 bits signed, codes per cycle with 16 fraction bits,
-limited to ``±FREQ_MAX`` = ±402,653, which is ±6.144 codes per cycle or ±300 ppm). Both
-reset to 0. The gains come from the GEAR group of the set named by the detector block's
-tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
+codes) and the frequency integrator ``F`` (35 bits signed, codes per cycle with 31
+fraction bits, limited to ``±(FREQ_MAX << 15)``). Both reset to 0. The frequency ``f``
+(20 bits signed, codes per cycle with 16 fraction bits) is ``F`` rounded to the nearest
+multiple of 2^-16, halves upwards, so it stays within ``±FREQ_MAX`` = ±402,653, which is
+±6.144 codes per cycle or ±300 ppm. ``FREQ_ACC_FRAC`` = 15 is the number of integrator
+bits below the LSB of ``f``. The gains come from the GEAR group of the set named by the
+detector block's tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
 
 .. code-block:: text
 
    p     = clamp(sh(pd_in, kp) + r, -(pmax << 12), +(pmax << 12))
-   i     = sh(pd_in, ki)
-   aid   = faid_en ? (late slip ? -(faid_step << 6) : early slip ? (faid_step << 6) : 0) : 0
+   i     = pd_in << (31 - ki)
+   aid   = faid_en ? (late slip ? -(faid_step << 21) : early slip ? (faid_step << 21) : 0) : 0
    theta = (theta + f + p) mod 2^23
-   f     = clamp(f + i + aid, -FREQ_MAX, +FREQ_MAX)
+   F     = clamp(F + i + aid, -(FREQ_MAX << 15), +(FREQ_MAX << 15))
+   f     = (F + 2^14) >>> 15
    pi_code = theta[22:16], registered once more
+
+The integral step ``i`` is exact for every ``ki``, so small detector sums accumulate.
+A step floored to the LSB of ``f`` turns every sum below ``2^(ki - 16)`` into 0 or -1,
+which with ``ki`` = 25 left a static phase error of about 4 codes.
 
 ``r`` is the escape ramp (``esc_step << 12`` while a ramp applies to the block, else 0),
 and the slips are those classified on the same block (see `Eye runs and cycle slips`_).
@@ -525,19 +538,19 @@ For a block that the ramp applies to, the loop filter uses 0 in place of ``pd_in
 ``p = clamp(r)`` and ``i = 0``); the eye state, the run classifier and the lock window
 still use ``pd_in``. Otherwise the detector at a false zero pulls against the ramp, and at
 160 lanes ``p`` and ``i`` cancel it.
-``theta`` uses the old value of ``f``. The ``pd_in`` of a block captured on input edge n
-updates ``theta`` on edge n + L - 2 and so reaches ``pi_code`` after edge n + L - 1,
-where L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps the code
+``theta`` uses the ``f`` of the old ``F``. The ``pd_in`` of a block captured on input edge
+n updates ``theta`` and ``F`` on edge n + L - 2 and so reaches ``pi_code`` after edge
+n + L - 1, where L is the loop latency. ``pmax`` is in 1/16 code, so ``pmax`` <= 16 keeps the code
 step within one code of the frequency path's own step ``floor(theta + f) -
 floor(theta)``; this is the phase-code step bound. Because the ramp is inside the clamp,
 the bound holds during a ramp too. The tracking gear keeps ``pmax`` <= 16.
 
-With ``cdr_manual`` = 1, ``f`` holds, ``p`` and the aid are not applied, and ``theta``
+With ``cdr_manual`` = 1, ``F`` holds, ``p`` and the aid are not applied, and ``theta``
 moves one code per cycle towards ``manual_code``: with ``dist`` the 7-bit signed value of
 ``manual_code - theta[22:16]``, ``theta`` gains 1.0 when ``dist > 0``, loses 1.0 when
 ``dist < 0`` and holds when it is 0 (fraction unchanged). Leaving manual mode continues
-from the current ``theta`` and ``f``, so neither switch steps the code. No commit writes
-``theta`` or ``f``.
+from the current ``theta`` and ``F``, so neither switch steps the code. No commit writes
+``theta`` or ``F``.
 
 Eye runs and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -629,11 +642,34 @@ Lock (reset 0) rises at the end of ``lock_good + 1`` consecutive good windows an
 the end of a bad window. A window that is both good and bad counts as bad, and a window
 that is not good restarts the count of good windows. A block at the loop filter input
 on cycle t is accumulated on the edge that ends cycle t + 1, the window is judged on
-cycle t + 2 and lock changes on the edge that ends it. ``drift`` compares ``f`` on the
-judging cycle with ``f`` on the previous judging cycle (0 after reset), so it includes the
-window's last update. The fall of lock is the loss-of-lock event. Requiring a window free
-of slips and an open eye keeps lock from being declared, or held, while the loop slips
-cycles or sits on a false zero.
+cycle t + 2 and lock changes on the edge that ends it. For a window whose last block was
+captured on input edge n, these are edges n + L - 2 and n + L - 1. ``drift`` compares
+``f`` on the judging cycle with ``f`` on the previous judging cycle (0 after reset). The
+``f`` of the judging cycle is the one after edge n + L - 2, so it includes the window's
+last update and no later one. The fall of lock is the loss-of-lock event. Requiring a
+window free of slips and an open eye keeps lock from being declared, or held, while the
+loop slips cycles or sits on a false zero.
+
+The acquisition defaults ``ki`` = 21 and ``lock_pd_thr`` = 128 were chosen from runs of
+the clock-recovery unit testbench at 160 lanes, ±200 ppm and 0.1 UI of sinusoidal jitter
+at 10^-5 of the symbol rate (531 kHz), from start codes 0 and 64:
+
+* After the last slip that the aid acts on, the proportional path carries the remaining
+  frequency error, so the window mean of ``pd_in`` is about that error times 2^kp. The
+  integral path removes the error with a time constant of about 2^(ki - kp) cycles.
+* With ``ki`` = 22 and ``lock_pd_thr`` = 64 lock came in the eighth window, after 8,208
+  cycles (SR) and 8,209 (LR) at both signs, past ``t_acq``. In the traced runs (SR at
+  +200 ppm, LR at both signs) the mean stayed above 64 until the fifth to seventh window.
+* With ``ki`` = 21 the mean falls below 64 by the third or fourth window. The jitter that
+  the loop does not follow within a window then adds up to 94 to the mean in both
+  variants, so a threshold of 64 still failed two of the first four or five settled
+  windows in each run.
+* With both defaults lock came after at most 4,113 cycles at +200 ppm and 5,137 at
+  -200 ppm, and the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and
+  ±300 ppm, escapes, slips) still lock within 8,192 cycles.
+
+``lock_pd_thr`` stays below ``lol_pd_thr`` = 256, and the slip and eye conditions, which
+keep lock off a slipping loop and a false zero, are unchanged.
 
 False-lock escape
 ~~~~~~~~~~~~~~~~~
@@ -653,7 +689,9 @@ counts its blocks. While it is on, for each block at the loop filter input:
 The ramp therefore moves ``theta`` later by ``esc_step`` sixteenths of a code per cycle
 (within the clamp with ``p``) and stops at the first open block that it can have caused.
 A ramp ends on the edge that ends the cycle of the block that ends it, and the 32-cycle
-mask counts from that edge. A DSP reset ends a ramp.
+mask counts from that edge. A DSP reset ends a ramp. A ramp started by a window whose last
+block was captured on input edge n starts on edge n + L - 1, and the first block it can
+apply to was captured on edge n + 3.
 
 Measured S-curve and eye
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1232,7 +1270,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 12, 1, 6, 48
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
-     - 10, 1, 1, 64
+     - 10, 1, 1, 128
    * - 16
      - [15:0] lol_pd_thr, [31:16] lock_f_thr
      - 256, 4096
@@ -1241,7 +1279,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 16384, 4
    * - 18, 19
      - acquisition gear preset, laid out as bank words 29 and 30
-     - kp 12, ki 22, pmax 64, faid_en 1, faid_step 255
+     - kp 12, ki 21, pmax 64, faid_en 1, faid_step 255
    * - 20, 21
      - tracking gear preset, laid out as bank words 29 and 30
      - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0

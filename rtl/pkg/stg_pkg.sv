@@ -43,6 +43,7 @@ package stg_pkg;
   localparam int unsigned THETA_W = PI_W + PHASE_FRAC;
   localparam int unsigned FREQ_W = 20;  // codes per cycle, 16 fraction bits
   localparam int signed FREQ_MAX = 402653;  // 6.144 codes per cycle, 300 ppm
+  localparam int unsigned FREQ_ACC_FRAC = 15;  // integrator bits below the LSB of f
   localparam int unsigned PMAX_SHIFT = 12;  // pmax field unit 1/16 code
   localparam int unsigned FAID_SHIFT = 6;  // faid_step field unit 2^-10 code per cycle
   localparam int unsigned EYE_LANES = 16;  // lanes of the closed count
@@ -367,7 +368,7 @@ package stg_pkg;
   function automatic gear_grp_t gear_acq_default();
     gear_grp_t gear;
     gear.kp = 5'd12;
-    gear.ki = 5'd22;
+    gear.ki = 5'd21;
     gear.pmax = 8'd64;
     gear.faid_en = 1'b1;
     gear.faid_step = 8'd255;
@@ -425,7 +426,7 @@ package stg_pkg;
     ctrl.lock_window = 4'd10;
     ctrl.lock_good = 2'd1;
     ctrl.lol_slips = 8'd1;
-    ctrl.lock_pd_thr = 16'd64;
+    ctrl.lock_pd_thr = 16'd128;
     ctrl.lol_pd_thr = 16'd256;
     ctrl.lock_f_thr = 16'd4096;
     ctrl.lol_f_thr = 16'd16384;
