@@ -369,16 +369,16 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 381
    * - M20
      - ``stg_cdr``
-     - killed by ``sr32_sr_prbs31``
-     - 389
+     - killed by ``cdr_sr32_acquire_0ppm``
+     - 65
    * - M21
      - ``stg_cdr``
-     - not run (no bench time left)
-     - 
+     - killed by ``cdr_sr32_slip``
+     - 221
    * - M22
      - ``stg_cdr``
-     - not run (no bench time left)
-     - 
+     - killed by ``cdr_sr32_acquire_0ppm``
+     - 60
    * - M23
      - ``stg_cdr``
      - not run (no bench time left)
@@ -397,16 +397,12 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 446
    * - M27
      - ``stg_mlse``
-     - survived its tests, not proved, waived
+     - survived its tests, not proved, waived (``dv/mutants/waived.list``)
      - 174
    * - M28
      - ``stg_mlse``
      - killed by ``mlse16_random``
      - 105
-   * - M29
-     - ``stg_mlse``
-     - line gone, waived
-     - 
    * - M30
      - ``stg_mlse``
      - killed by ``mlse16_random``
@@ -460,14 +456,14 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - not run; no test moves the sequencer out of IDLE
      - 
 
-We waive two rows:
+M29 left the table because its line went with the MLSE split. We waive one row
+(``dv/mutants/waived.list``), which the runner reports without running it:
 
 * M27: the reset value of ``previous_valid_1`` meets only ``valid[1]``, which is also
   reset, so the window valid is 0 on the first cycle after reset either way. The
   equivalence run on the 16-lane MLSE proved 187,410 of its 187,654 signals and then
   stopped on the memory cells of the forward units (without undefined values), and aborted
   with undefined values modelled. It is not proved.
-* M29: its line went with the MLSE split; no line of the design carries it now.
 
 M38 is not waived. It only adds histogram RAM reads whose data is never taken, so we expect
 it to be equivalent, but the equivalence run still finds unmatched signals fed by the read

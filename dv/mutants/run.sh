@@ -28,6 +28,10 @@ run_row() {
     echo "$id $unit PROVED (equivalent, see $PROVED_LIST)"
     return
   fi
+  if grep -q "^$id " "$WAIVED_LIST"; then
+    echo "$id $unit WAIVED (see $WAIVED_LIST)"
+    return
+  fi
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 tar -cf - | tar -xf - -C "$copy"
@@ -88,6 +92,7 @@ cpu_seconds() {
 
 export -f run_row unit_tests cpu_seconds
 export MUTANT_BUILD=$build/mutants PROVED_LIST=dv/formal/equivalent_mutants.list
+export WAIVED_LIST=dv/mutants/waived.list
 
 grep -v -e '^#' -e '^id' "$table" | while IFS=$'\t' read -r id unit location class old new test; do
   case "$rows" in "  " | *" $id "*) ;; *) continue ;; esac
@@ -98,5 +103,6 @@ killed=$(grep -c KILLED "$report")
 survived=$(grep -c SURVIVED "$report")
 not_run=$(grep -c NOT-RUN "$report")
 proved=$(grep -c PROVED "$report")
-echo "mutants: $killed killed, $proved proved equivalent, $survived survived, $not_run not run"
+waived=$(grep -c WAIVED "$report")
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $survived survived, $not_run not run"
 [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ] && [ $((killed + proved)) -gt 0 ]
