@@ -438,10 +438,19 @@ package stg_ref_pkg;
     return SIDE_NONE;
   endfunction
 
+  localparam int unsigned FREQ_ACC_W = FREQ_W + FREQ_ACC_FRAC;
+  localparam int unsigned INTEGRAL_ONE = FREQ_ACC_FRAC + LOOP_GAIN_ONE;  // i = pd_in << (31 - ki)
+
   typedef struct packed {
     logic [THETA_W-1:0] theta;
-    logic signed [FREQ_W-1:0] freq;
+    logic signed [FREQ_ACC_W-1:0] integrator;  // F
+    logic signed [FREQ_W-1:0] freq;  // f, F rounded, kept with F
   } loop_state_t;
+
+  // f = (F + 2^14) >>> 15
+  function automatic longint freq_of(longint integrator);
+    return (integrator + (longint'(1) <<< (FREQ_ACC_FRAC - 1))) >>> FREQ_ACC_FRAC;
+  endfunction
 
   // Eye state and the open-run classifier
   typedef struct packed {
@@ -525,14 +534,15 @@ package stg_ref_pkg;
                                             input set_t set);
     loop_state_t next;
     longint theta;
-    longint freq;
+    longint integrator;
     longint proportional;
     longint integral;
     longint aid;
     longint limit;
-    next  = state;
+    longint freq_limit;
+    next = state;
     theta = longint'(state.theta);
-    freq  = longint'(state.freq);
+    integrator = longint'(state.integrator);
 
     // Manual phase
     if (set.ctrl.cdr_manual) begin
@@ -541,19 +551,22 @@ package stg_ref_pkg;
       if (distance > 0) theta += longint'(1) <<< PHASE_FRAC;
       else if (distance < 0) theta -= longint'(1) <<< PHASE_FRAC;
       next.theta = THETA_W'(theta);
+      next.freq  = FREQ_W'(freq_of(integrator));
       return next;
     end
 
     limit = longint'(set.gear.pmax) <<< PMAX_SHIFT;
     proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)) + ramp, -limit, limit);
-    integral = loop_shift(pd_in, int'(set.gear.ki));
+    integral = longint'(pd_in) <<< (INTEGRAL_ONE - int'(set.gear.ki));
     aid = 0;
     if (set.gear.faid_en) begin
-      if (late) aid = -(longint'(set.gear.faid_step) <<< FAID_SHIFT);
-      else if (early) aid = longint'(set.gear.faid_step) <<< FAID_SHIFT;
+      if (late) aid = -(longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC));
+      else if (early) aid = longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
     end
-    next.theta = THETA_W'(theta + freq + proportional);
-    next.freq  = FREQ_W'(clamp(freq + integral + aid, -FREQ_MAX, FREQ_MAX));
+    freq_limit = longint'(FREQ_MAX) <<< FREQ_ACC_FRAC;
+    next.theta = THETA_W'(theta + freq_of(integrator) + proportional);
+    next.integrator = FREQ_ACC_W'(clamp(integrator + integral + aid, -freq_limit, freq_limit));
+    next.freq = FREQ_W'(freq_of(longint'(next.integrator)));
     return next;
   endfunction
 
@@ -910,9 +923,19 @@ package stg_ref_pkg;
     lock_state_t lock;
     run_state_t run;
     ramp_state_t ramp;
-    bit judge_due[2];  // a window ended one or two edges ago
-    lock_window_t judge_window[2];
-    set_t judge_set[2];
+    bit judge_due;  // a window ended on the edge before
+    lock_window_t judge_window;
+    set_t judge_set;
+
+    // The block at the loop filter input in the cycle before, as the loop filter takes it
+    bit front_taken;
+    int front_pd_in;
+    int front_closed;
+    bit front_late;  // slips after masking
+    bit front_early;
+    longint front_ramp;
+    set_t front_set;
+    bit front_tag;
     stg_ref_mon #(LANES, VARIANT) mon;
     longint last_tag_block[2];
     bit strict_epoch;
@@ -999,7 +1022,15 @@ package stg_ref_pkg;
       lock = '0;
       run = '0;
       ramp = '0;
-      judge_due = '{1'b0, 1'b0};
+      judge_due = 1'b0;
+      front_taken = 1'b0;
+      front_pd_in = 0;
+      front_closed = 0;
+      front_late = 1'b0;
+      front_early = 1'b0;
+      front_ramp = 0;
+      front_set = sets[0];
+      front_tag = 1'b0;
       slip_count = 0;
       slips_late = 0;
       slips_early = 0;
@@ -1257,8 +1288,10 @@ package stg_ref_pkg;
                    VARIANT == VARIANT_LR, block.out_bits, block.out_rel);
     endfunction
 
-    // Loop filter, eye runs, escape ramp and lock detector for the block at the loop filter
-    // input. The lock window is judged two edges after its last block.
+    // Clock recovery on one edge. The block at the loop filter input in the cycle before updates
+    // theta, F and the lock window on this edge, a window that ended on the edge before is judged
+    // in this cycle, and the block at the loop filter input in this cycle steps the eye runs and
+    // the escape ramp. number is the block at the loop filter input now.
     function void stage_loop(longint number);
       stg_ref_block block;
       set_t set;
@@ -1270,14 +1303,53 @@ package stg_ref_pkg;
       bit early;
       bit done;
       bit was_locked;
+      bit start_ramp;
+      bit start_tag;
       int pd_in;
       int closed;
       int freq;
       longint ramp_value;
-      block = get(number);
-      set = set_of(block);
+
+      // Loop filter update
       freq = int'(loop.freq);
       exp_pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
+      loop = loop_step(loop, (front_ramp != 0) ? 0 : front_pd_in, front_ramp, front_late,
+                       front_early, front_set);
+
+      // Judging cycle, with f after the edge before
+      was_locked = lock.lock;
+      start_ramp = 1'b0;
+      if (judge_due) begin
+        lock_report_t report;
+        lock = lock_judge(lock, judge_window, freq, judge_set.ctrl);
+        report.judged_edge = index;
+        report.slips = int'(judge_window.slips);
+        report.closed = window_closed(judge_window, judge_set.ctrl);
+        report.mean = abs_value(longint'(judge_window.pd_total)) >>> judge_set.ctrl.lock_window;
+        report.lock = lock.lock;
+        judged.push_back(report);
+        if (judged.size() > JUDGED_HISTORY) void'(judged.pop_front());
+        start_ramp = !ramp.on && escape_wanted(judge_window, judge_set);
+        start_tag = judge_window.tag;
+      end
+      if (lock.lock && !was_locked) lock_rises++;
+      if (!lock.lock && was_locked) lock_falls++;
+      if (lock.lock != was_locked) last_lock_change = index;
+
+      // Lock window accumulation
+      judge_due = 1'b0;
+      if (front_taken) begin
+        lock = lock_accumulate(lock, front_pd_in, front_closed, front_late || front_early,
+                               front_set.ctrl, window, done);
+        window.tag = front_tag;
+        judge_due = done;
+        judge_window = window;
+        judge_set = front_set;
+      end
+
+      // Loop filter input
+      block = get(number);
+      set = set_of(block);
       taken = block.slicer_valid && !cdr_hold;
       pd_in = taken ? block.pd_in : 0;
       closed = closed_count(block.slicer_err, int'(set.ctrl.eye_thr));
@@ -1299,45 +1371,22 @@ package stg_ref_pkg;
         slip_count++;
         last_slip_index = number;
       end
-
-      // A block the ramp applies to reaches the loop filter as 0
-      loop = loop_step(loop, (ramp_value != 0) ? 0 : pd_in, ramp_value, late, early, set);
-
-      // Judging cycle, with f after the edge before
-      was_locked = lock.lock;
-      if (judge_due[1]) begin
-        lock_report_t report;
-        lock = lock_judge(lock, judge_window[1], freq, judge_set[1].ctrl);
-        report.judged_edge = index;
-        report.slips = int'(judge_window[1].slips);
-        report.closed = window_closed(judge_window[1], judge_set[1].ctrl);
-        report.mean = abs_value(longint'(judge_window[1].pd_total)) >>> judge_set[1].ctrl.lock_window;
-        report.lock = lock.lock;
-        judged.push_back(report);
-        if (judged.size() > JUDGED_HISTORY) void'(judged.pop_front());
-        if (!ramp.on && escape_wanted(judge_window[1], judge_set[1])) begin
-          ramp_next.on = 1'b1;
-          ramp_next.tag = judge_window[1].tag;
-          ramp_next.applied = '0;
-          ramps++;
-        end
+      if (start_ramp) begin
+        ramp_next.on = 1'b1;
+        ramp_next.tag = start_tag;
+        ramp_next.applied = '0;
+        ramps++;
       end
       ramp = ramp_next;
-      if (lock.lock && !was_locked) lock_rises++;
-      if (!lock.lock && was_locked) lock_falls++;
-      if (lock.lock != was_locked) last_lock_change = index;
 
-      judge_due[1] = judge_due[0];
-      judge_window[1] = judge_window[0];
-      judge_set[1] = judge_set[0];
-      judge_due[0] = 1'b0;
-      if (taken) begin
-        lock = lock_accumulate(lock, pd_in, closed, late || early, set.ctrl, window, done);
-        window.tag = block.tag;
-        judge_due[0] = done;
-        judge_window[0] = window;
-        judge_set[0] = set;
-      end
+      front_taken = taken;
+      front_pd_in = pd_in;
+      front_closed = closed;
+      front_late = late;
+      front_early = early;
+      front_ramp = ramp_value;
+      front_set = set;
+      front_tag = block.tag;
     endfunction
 
     // The update from slicer block number; the commit controller drops it on a flip edge and
@@ -1454,7 +1503,7 @@ package stg_ref_pkg;
       stage_adapt(number - ADAPT_AT, flip);
 
       // Loops and outputs
-      stage_loop(number - LAT_CDR + 2);
+      stage_loop(number - LAT_CDR + 3);
       stage_output(number - LAT_DATA + 1);
       exp_vga_code = agc.vga_code;
       exp_signal_detect = agc.signal_detect;

@@ -333,13 +333,15 @@ module stg_ref_selftest;
     expect_equal("sh(-3, 18)", loop_shift(-3, 18), -1);
     expect_equal("sh(5, 16)", loop_shift(5, 16), 5);
 
-    // Proportional clamp at pmax 64, frequency from ki 22
+    // Proportional clamp at pmax 64, integrator from ki 21
     state = '0;
     next  = loop_step(state, 100000, 0, 1'b0, 1'b0, set);
     expect_equal("theta after a large pd", next.theta, 64 << 12);
-    expect_equal("f after a large pd", next.freq, 100000 >>> 6);
+    expect_equal("F after a large pd", next.integrator, 64'sd102400000);
+    expect_equal("f after a large pd", next.freq, 3125);
     next = loop_step(next, -100000, 0, 1'b0, 1'b0, set);
-    expect_equal("theta uses the old f", next.theta, (64 << 12) + (100000 >>> 6) - (64 << 12));
+    expect_equal("theta uses the f of the old F", next.theta, 3125);
+    expect_equal("F back to 0", next.integrator, 0);
 
     // The ramp adds inside the clamp
     next = loop_step(state, 0, 4 << 12, 1'b0, 1'b0, set);
@@ -347,29 +349,56 @@ module stg_ref_selftest;
     next = loop_step(state, 100000, 4 << 12, 1'b0, 1'b0, set);
     expect_equal("ramp inside the clamp", next.theta, 64 << 12);
 
+    // Small sums accumulate, and f rounds halves upwards
+    next = state;
+    for (int block = 0; block < 15; block++) next = loop_step(next, 1, 0, 1'b0, 1'b0, set);
+    expect_equal("fifteen sums of 1 in F", next.integrator, 15360);
+    expect_equal("F of 15360 rounds to f 0", next.freq, 0);
+    next = loop_step(next, 1, 0, 1'b0, 1'b0, set);
+    expect_equal("F of one half rounds up to f 1", next.freq, 1);
+    next = state;
+    next = loop_step(next, -16, 0, 1'b0, 1'b0, set);
+    expect_equal("F of minus one half rounds up to f 0", next.freq, 0);
+    next = loop_step(next, -1, 0, 1'b0, 1'b0, set);
+    expect_equal("F below minus one half gives f -1", next.freq, -1);
+
     // Frequency aid of the slips judged on the block
     next = loop_step(state, 3000, 0, 1'b1, 1'b0, set);
-    expect_equal("late slip aid", next.freq, (3000 >>> 6) - (int'(set.gear.faid_step) << 6));
+    expect_equal("late slip aid", next.freq, -16226);
     next = loop_step(state, -3000, 0, 1'b0, 1'b1, set);
-    expect_equal("early slip aid", next.freq, (-3000 >>> 6) + (int'(set.gear.faid_step) << 6));
+    expect_equal("early slip aid", next.freq, 16226);
     set.gear.faid_en = 1'b0;
     next = loop_step(state, 3000, 0, 1'b1, 1'b0, set);
-    expect_equal("no aid in the tracking gear", next.freq, 3000 >>> 6);
+    expect_equal("no aid in the tracking gear", next.freq, 94);
     set.gear.faid_en = 1'b1;
 
+    // Tracking gain ki 25 keeps a sum that a floored step would drop
+    set.gear.ki = 5'd25;
+    next = loop_step(state, 3, 0, 1'b0, 1'b0, set);
+    expect_equal("sum of 3 at ki 25", next.integrator, 192);
+    set.gear.ki = 5'd21;
+
     // Frequency limit
+    state.integrator = 35'(64'sd13194133504);
     state.freq = 20'(FREQ_MAX);
     next = loop_step(state, 1000, 0, 1'b0, 1'b0, set);
+    expect_equal("F limit", next.integrator, 64'sd13194133504);
     expect_equal("f limit", next.freq, FREQ_MAX);
+    state.integrator = 35'(-64'sd13194133504);
+    state.freq = 20'(-FREQ_MAX);
+    next = loop_step(state, -1000, 0, 1'b0, 1'b0, set);
+    expect_equal("f lower limit", next.freq, -FREQ_MAX);
 
     // Manual mode moves one code the short way round
     set.ctrl.cdr_manual = 1'b1;
     set.ctrl.manual_code = 7'd5;
     state = '0;
     state.theta = {7'd120, 16'h1234};
+    state.integrator = 35'sd777 <<< 15;
     state.freq = 20'sd777;
     next = loop_step(state, 5000, 0, 1'b1, 1'b0, set);
     expect_equal("manual step up across the wrap", next.theta, {7'd121, 16'h1234});
+    expect_equal("manual holds F", next.integrator, 777 <<< 15);
     expect_equal("manual holds f", next.freq, 777);
     state.theta = {7'd5, 16'h0};
     next = loop_step(state, 0, 0, 1'b0, 1'b0, set);

@@ -44,18 +44,7 @@ endfunction
 class stg_ref_seq;
   variant_e variant;
 
-  // Timing the specification leaves open, changed for a run with plusargs: register stages
-  // between signal_detect or lock and the state machine, register stages after the state on
-  // agc_run, adapt_run and cdr_hold, and the cycles from the flip to seq_done
-  int sample_stages;
-  int agc_stages;
-  int adapt_stages;
-  int hold_stages;
-  int done_delay;
   bit trace;
-  bit sampled_detect[$];
-  bit sampled_lock[$];
-  seq_state_e past_states[$];  // state after each of the last edges, newest last
 
   // State register, values during the cycle that the next step ends
   seq_state_e state;
@@ -93,11 +82,6 @@ class stg_ref_seq;
 
   function new(variant_e variant_in);
     variant = variant_in;
-    if (!$value$plusargs("seq_sample_stages=%d", sample_stages)) sample_stages = 0;
-    if (!$value$plusargs("seq_agc_stages=%d", agc_stages)) agc_stages = 0;
-    if (!$value$plusargs("seq_adapt_stages=%d", adapt_stages)) adapt_stages = 0;
-    if (!$value$plusargs("seq_hold_stages=%d", hold_stages)) hold_stages = 0;
-    if (!$value$plusargs("seq_done_delay=%d", done_delay)) done_delay = int'(DRAIN_CYCLES);
     trace = $test$plusargs("trace_seq");
     reset();
   endfunction
@@ -127,33 +111,20 @@ class stg_ref_seq;
     history.delete();
     sw_granted = 1'b0;
     cycle_state = SEQ_IDLE;
-    sampled_detect.delete();
-    sampled_lock.delete();
-    past_states.delete();
-    for (int stage = 0; stage < sample_stages; stage++) begin
-      sampled_detect.push_back(1'b0);
-      sampled_lock.push_back(1'b0);
-    end
-    for (int stage = 0; stage <= 3; stage++) past_states.push_back(SEQ_IDLE);
   endfunction
 
   // OUTPUTS OF THE PRESENT STATE
 
-  // State after the edge the given register stages before the last one
-  function seq_state_e output_state(int stages);
-    return past_states[past_states.size()-1-stages];
-  endfunction
-
   function bit agc_run();
-    return output_state(agc_stages) inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_FAIL};
+    return state inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_FAIL};
   endfunction
 
   function bit adapt_run();
-    return output_state(adapt_stages) inside {SEQ_IDLE, SEQ_FFE, SEQ_MLSE, SEQ_TRACK, SEQ_FAIL};
+    return state inside {SEQ_IDLE, SEQ_FFE, SEQ_MLSE, SEQ_TRACK, SEQ_FAIL};
   endfunction
 
   function bit cdr_hold();
-    return output_state(hold_stages) == SEQ_WAIT_SIGNAL;
+    return state == SEQ_WAIT_SIGNAL;
   endfunction
 
   function bit sw_grant();
@@ -224,16 +195,10 @@ class stg_ref_seq;
     seq_state_e next;
 
     cycle_state = state;
-    if (sample_stages > 0) begin
-      sampled_detect.push_back(signal_detect);
-      sampled_lock.push_back(lock);
-      signal_detect = sampled_detect.pop_front();
-      lock = sampled_lock.pop_front();
-    end
     count = at - 1 - entered;
     lock_fall = lock_seen && !lock;
     lock_seen = lock;
-    seq_done = raised && flip_at >= 0 && at - 1 == flip_at + longint'(done_delay);
+    seq_done = raised && flip_at >= 0 && at - 1 == flip_at + longint'(DRAIN_CYCLES);
     own_done = seq_done && own;
     finished = done || own_done;
     if (software_pending && sw_grant()) sw_granted = 1'b1;
@@ -315,8 +280,6 @@ class stg_ref_seq;
       if (trace) $display("sequencer model: edge %0d, request %s", at, kind.name());
     end
 
-    past_states.push_back(state);
-    void'(past_states.pop_front());
     history[at+1] = '{state: 4'(state), bringup: BRINGUP_W'(bringup)};
     if (history.exists(at + 1 - SEQ_HISTORY)) history.delete(at + 1 - SEQ_HISTORY);
   endfunction
