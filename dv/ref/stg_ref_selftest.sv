@@ -153,6 +153,39 @@ module stg_ref_selftest;
       return "";
     endfunction
 
+    // Windows of one block on a constant signal, so pd_in is 0. With the eye open, lock rises
+    // on edge n + L - 1 for the second good window ending on edge n; with it closed, a ramp starts
+    // on edge n + L - 1 and first moves theta with block n + 3.
+    function string run_lock_timing(bit closed_eye);
+      int level[];
+      longint first;
+      level = new[LANES];
+      for (int lane = 0; lane < LANES; lane++) level[lane] = 40;
+      for (int tag = 0; tag < 2; tag++) begin
+        model.sets[tag].ctrl.lock_window = 4'd0;
+        model.sets[tag].ctrl.lock_good = 2'd1;
+        model.sets[tag].ctrl.eye_thr = closed_eye ? 8'd0 : 8'd127;
+        model.sets[tag].gear.faid_en = 1'b1;
+      end
+      first = longint'(ffe_span(VARIANT, LANES)) + 1;
+      for (longint number = 0; number <= first + LOOP_LATENCY + 1; number++) begin
+        model.step(pack(level), 5'(0), 1'b1, 1'b0);
+        if (number == first + LOOP_LATENCY - 3 && (model.get(first).pd_in != 0 || !model.get(first).slicer_valid))
+          return $sformatf("block %0d: pd_in %0d, valid %0d", first, model.get(first).pd_in,
+                           model.get(first).slicer_valid);
+        if (!closed_eye && model.exp_lock != (number >= first + LOOP_LATENCY))
+          return $sformatf("lock %0d after edge %0d, first block %0d", model.exp_lock, number, first);
+        if (closed_eye && model.ramps != int'(number >= first + LOOP_LATENCY - 1))
+          return $sformatf("%0d ramps after edge %0d, first block %0d", model.ramps, number, first);
+        if (closed_eye && number == first + LOOP_LATENCY && model.loop.theta != 0)
+          return $sformatf("theta %0d after edge %0d", model.loop.theta, number);
+        if (closed_eye && number == first + LOOP_LATENCY + 1 &&
+            model.loop.theta != THETA_W'(model.sets[0].ctrl.esc_step) << PMAX_SHIFT)
+          return $sformatf("theta %0d after edge %0d", model.loop.theta, number);
+      end
+      return "";
+    endfunction
+
     // vga_code moves after edge n + 3 for a window-ending block captured on edge n
     function string run_agc_timing();
       int burst[];
@@ -866,6 +899,22 @@ module stg_ref_selftest;
     begin
       stg_ref_scenario #(32, VARIANT_SR) scenario = new();
       top_check("SR 32 offset", scenario.run_offset_timing());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 lock", scenario.run_lock_timing(1'b0));
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_SR) scenario = new();
+      top_check("SR 32 lock", scenario.run_lock_timing(1'b0));
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_SR) scenario = new();
+      top_check("SR 16 escape", scenario.run_lock_timing(1'b1));
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_LR) scenario = new();
+      top_check("LR 32 escape", scenario.run_lock_timing(1'b1));
     end
   endtask
 
