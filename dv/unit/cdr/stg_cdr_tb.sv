@@ -10,6 +10,7 @@ module stg_cdr_tb;
 
   localparam realtime DSP_HALF = 1.506ns;
   localparam int PI_LATENCY = 4;
+  localparam int MANUAL_APPROACH_MAX = 2 ** (PI_W - 1) + PI_LATENCY + 8;  // half the codes, then the pipe
   localparam int EYE_LANES = 16;
 
   typedef logic [LANES*ADC_W-1:0] adc_block_t;
@@ -379,6 +380,7 @@ module stg_cdr_tb;
   bit data_at_flip = 1'b0;
 
   task automatic start_loop(int start_code, real ppm, set_t loop_set);
+    int approach;
     reset_dut();
     set0 = loop_set;
     set0.ctrl.cdr_manual = 1'b1;
@@ -390,7 +392,17 @@ module stg_cdr_tb;
     slips_early_seen = 0;
     ramp_cycles = 0;
     source_on = !data_at_flip;
-    while (int'(pi_code) != start_code) wait_cycles(1);
+    // Manual mode approaches a new code one code per cycle (DR-8)
+    approach = 0;
+    while (int'(pi_code) != start_code) begin
+      if (approach == MANUAL_APPROACH_MAX) begin
+        fail($sformatf("manual mode: pi_code %0d, not %0d, after %0d cycles", pi_code, start_code,
+                       approach));
+        break;
+      end
+      wait_cycles(1);
+      approach++;
+    end
     wait_cycles(PI_LATENCY + 30);
     @(negedge clk_dsp);
     bench_tag = 1'b1;
