@@ -103,8 +103,9 @@ First review
      - In manual mode ``theta`` follows the manual code at one code per cycle and ``f``
        holds.
      - ``make test``: ``sr32_commits_sr``, ``lr32_commits_lr`` (manual to loop and back, manual code changes);
-       every ``*_cdr_*`` acquisition walks to its start code in manual mode and enters loop
-       mode there, with the step bound checked on every cycle
+       every ``*_cdr_*`` acquisition walks to its start code in manual mode, within half the
+       codes plus the pipeline's cycles, and enters loop mode there, with the step bound
+       checked on every cycle
    * - DR-9
      - medium
      - Two loss-of-lock events toggle an event line back to its old level while ``pclk`` is
@@ -381,8 +382,8 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 60
    * - M23
      - ``stg_cdr``
-     - not run (no bench time left)
-     - 
+     - killed by ``cdr_sr32_acquire_0ppm`` (the bench's bound on the manual-mode approach)
+     - 124
    * - M24
      - ``stg_decode``
      - proved equivalent with the Yosys equivalence passes (LR and SR)
