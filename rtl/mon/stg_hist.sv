@@ -234,7 +234,9 @@ module stg_hist
   assign ram_wr_addr = update_valid_q ? update_bin_q : clear_bin_q;
   assign ram_wr_data = update_valid_q ? new_count : '0;
 
-  assign rd_data     = ram_rd_data;
+  // The readout carries the RAM output only in the cycle after its read, so nothing
+  // depends on whether the macro holds its output while rd_en is low
+  assign rd_data     = rd_valid ? ram_rd_data : '0;
   assign full_event  = update_valid_q && (new_count == COUNT_MAX);
 
 endmodule

@@ -26,7 +26,10 @@ module stg_hist_chk
     input logic                    update_forward,
     input logic [HIST_COUNT_W-1:0] base,
     input logic [HIST_COUNT_W-1:0] new_count,
+    input logic                    ram_rd_en,
+    input logic [  HIST_BIN_W-1:0] ram_rd_addr,
     input logic                    ram_wr_en,
+    input logic [  HIST_BIN_W-1:0] ram_wr_addr,
     input logic [HIST_COUNT_W-1:0] ram_wr_data,
     input logic                    full_event
 );
@@ -72,6 +75,35 @@ module stg_hist_chk
   a_shared_read_same_bin :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     serve_read && issue_op && op_needs_read |-> op_bin == read_bin);
+
+  // RAM READ PORT
+  // The RAM output is taken only in the cycle after its read. A read nobody takes wastes
+  // power, and taking the output later would rely on the macro holding it while rd_en is
+  // low, which its Liberty view does not state.
+  logic ram_data_taken;
+
+  assign ram_data_taken = rd_valid || (update_valid && !update_forward);
+
+  a_ram_read_taken :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) past_known && $past(
+      rst_dsp_n && ram_rd_en
+  ) |-> ram_data_taken);
+
+  a_ram_data_fresh :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) past_known && ram_data_taken |->
+      $past(
+      ram_rd_en
+  ) && $past(
+      ram_rd_addr
+  ) == (rd_valid ? $past(
+      read_bin
+  ) : update_bin));
+
+  // An update never reads the bin written on the same edge, so the RAM's read-during-write
+  // behaviour does not matter to the counts
+  a_update_read_not_written :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    issue_op && op_needs_read |-> !(ram_wr_en && ram_wr_addr == op_bin));
 
   // CLEAR
   a_clear_owns_write_port :
@@ -144,7 +176,10 @@ bind stg_hist stg_hist_chk u_stg_hist_chk (
     .update_forward(update_forward_q),
     .base(base),
     .new_count(new_count),
+    .ram_rd_en(ram_rd_en),
+    .ram_rd_addr(ram_rd_addr),
     .ram_wr_en(ram_wr_en),
+    .ram_wr_addr(ram_wr_addr),
     .ram_wr_data(ram_wr_data),
     .full_event(full_event)
 );
