@@ -273,7 +273,10 @@ module stg_monitor_tb;
   end
 
   // DRIVE ONE CYCLE
-  // Inputs change at the negedge; the model sees the block the DUT samples at the next edge
+  // Inputs change at the negedge; the model sees the block the DUT samples at the next edge.
+  // Each block is packed with blocking writes and driven whole. Verilator does not unroll a
+  // lane loop of more than 64 passes, and then each non-blocking write of one lane replaces
+  // the whole vector, so at 160 lanes only the last lane reached the monitor.
   int slc_error[];
 
   task automatic step();
@@ -281,6 +284,9 @@ module stg_monitor_tb;
     bit slc_valid;
     int slc_y[];
     int slice_for_ffe;
+    logic [LANES-1:0][Y_W-1:0] ffe_block;
+    logic [LANES-1:0][ERR_W-1:0] error_block;
+    logic [LANES-1:0][SYM_W-1:0] bits_block;
 
     @(negedge clk_dsp);
     cycle++;
@@ -289,9 +295,10 @@ module stg_monitor_tb;
     // FFE block and its slice, which enters SLICE_DELAY cycles ahead
     slice_pipe.push_back(slice_now);
     slice_for_ffe = (slice_pipe.size() > SLICE_DELAY) ? slice_pipe.pop_front() : 0;
+    for (int lane = 0; lane < LANES; lane++) ffe_block[lane] = Y_W'(ffe_y[lane]);
     ffe_blk.valid <= ffe_valid;
-    ffe_blk.tag   <= 1'b0;
-    for (int lane = 0; lane < LANES; lane++) ffe_blk.data[lane] <= Y_W'(ffe_y[lane]);
+    ffe_blk.tag <= 1'b0;
+    ffe_blk.data <= ffe_block;
     in_slice <= 5'(slice_now);
 
     // Histogram sample of this FFE block
@@ -313,13 +320,12 @@ module stg_monitor_tb;
       slc_valid = 0;
       slc_y = new[LANES];
     end
+    for (int lane = 0; lane < LANES; lane++) error_block[lane] = ERR_W'(slc_error[lane]);
     slc_dec.valid <= slc_valid;
     slc_dec.tag   <= 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      slc_dec.err[lane]  <= ERR_W'(slc_error[lane]);
-      slc_dec.sym[lane]  <= '0;
-      slc_dec.flag[lane] <= 1'b0;
-    end
+    slc_dec.err   <= error_block;
+    slc_dec.sym   <= '0;
+    slc_dec.flag  <= '0;
     model_snr_block(slc_valid, slc_y, slc_error);
 
     // Configuration takes effect with the blocks driven in the same cycle
@@ -327,9 +333,10 @@ module stg_monitor_tb;
     sets.set1.ctrl <= ctrl;
 
     // Decoded bits
+    for (int lane = 0; lane < LANES; lane++) bits_block[lane] = bits_now[lane];
     bits_blk.valid <= bits_valid;
     bits_blk.tag   <= 1'b0;
-    for (int lane = 0; lane < LANES; lane++) bits_blk.data[lane] <= bits_now[lane];
+    bits_blk.data  <= bits_block;
     model_prbs_block(ctrl.prbs_en, bits_valid, bits_now, clear_now);
 
     // Commands and the readout request
