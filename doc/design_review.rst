@@ -426,19 +426,19 @@ its bench build at ``-O0`` and its tests on the shared machine.
    * - M35
      - ``stg_monitor``
      - killed by ``mon32_hist_back_to_back``
-     - 90
+     - 89
    * - M36
      - ``stg_monitor``
      - killed by ``mon32_hist_back_to_back``
-     - 88
+     - 102
    * - M37
      - ``stg_monitor``
      - killed by ``mon32_prbs7``
-     - 97
+     - 75
    * - M38
      - ``stg_monitor``
-     - survived its tests
-     - 127
+     - killed by ``mon32_hist_back_to_back`` (``a_ram_read_taken``)
+     - 84
    * - M39
      - ``stg_seq``
      - not run; no test moves the sequencer out of IDLE
@@ -465,6 +465,10 @@ M29 left the table because its line went with the MLSE split. We waive one row
   stopped on the memory cells of the forward units (without undefined values), and aborted
   with undefined values modelled. It is not proved.
 
-M38 is not waived. It only adds histogram RAM reads whose data is never taken, so we expect
-it to be equivalent, but the equivalence run still finds unmatched signals fed by the read
-port (the last run stopped on the count sum) and has not proved it.
+M38 adds histogram RAM reads whose data is never taken. They change no count, but they
+cost power, and data taken later than the cycle after its read would rely on the macro
+holding its output while read enable is low. The histogram checker therefore asserts that
+every RAM read is taken in the next cycle, by the readout or by an update that does not
+forward (``a_ram_read_taken``), and that taken data always comes from a read of the right
+bin in the cycle before (``a_ram_data_fresh``). The first of these kills M38 in
+``mon32_hist_back_to_back``.
