@@ -183,6 +183,38 @@ task automatic force_loss_of_lock(real direction);
   repeat (forced_slips()) force_slip(direction);
 endtask
 
+// Slips cycles until lock falls. The phase moves by 1/16 UI per cycle, eight codes against the
+// one of the tracking gear, so the loop slips without end, and lock is not held while it slips.
+// Snapshots watch for the loss of lock, and the ramp then stops on a whole UI. A ramp of 3 UI is
+// not enough: under the in-service noise its slips are not always classified, and lock can stay
+// while the output has moved.
+bit slip_stop = 1'b0;
+bit slip_running = 1'b0;
+int slip_ui = 0;
+
+task automatic slip_until_unlocked(input real direction, output longint took, output int ui);
+  seq_view_t view;
+  longint    start = cycle;
+  int        window = 1 << ctrl_default(VARIANT).lock_window;
+  slip_stop = 1'b0;
+  slip_running = 1'b1;
+  slip_ui = 0;
+  fork
+    begin
+      while (!slip_stop) begin
+        force_slip(direction);
+        slip_ui++;
+      end
+      slip_running = 1'b0;
+    end
+  join_none
+  do seq_read(view); while (view.lock && view.state == SEQ_TRACK && cycle - start < 3 * window);
+  took = (!view.lock || view.state != SEQ_TRACK) ? cycle - start : -1;
+  slip_stop = 1'b1;
+  wait (!slip_running);
+  ui = slip_ui;
+endtask
+
 // BRING-UP
 
 // Taps of the file with the last tap at zero, so that a tap-count commit keeps the steady state
@@ -207,8 +239,8 @@ task automatic inservice_bringup(stg_taps_file taps, int coefficients[$]);
   watchdog_limit = 200000;
   power_on();
 
-  // The reference model has no sequencer, so it cannot follow these runs; every check here
-  // works from the transmitted symbols, the pi_code trace and register reads
+  // The reference model does not follow these runs; every check here works from the
+  // transmitted symbols, the pi_code trace and register reads
   model_on = 1'b0;
   inservice_start();
   make_channel(taps, PATTERN_PRBS31, 1'b0);
@@ -520,10 +552,14 @@ task automatic test_inservice_order(variant_e variant);
     longint flips = flips_seen;
     longint raised;
     longint took;
+    int     ramp_ui;
     string  met;
     write_gear(bank, gear.kp, gear.ki, gear.pmax, 1'b1, 0);
     irq_clear(32'h7f);
-    force_loss_of_lock(directions[round]);
+    slip_until_unlocked(directions[round], took, ramp_ui);
+    $display("round %0d: lock low or TRACK left seen %0d cycles into a ramp of %0d UI", round, took,
+             ramp_ui);
+    expect_that(took >= 0, $sformatf("round %0d: lock falls while the loop slips cycles", round));
 
     // First round: as soon as a snapshot shows REACQUIRE; second: on the sequencer's flip
     if (round == 0) begin
