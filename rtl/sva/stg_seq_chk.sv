@@ -23,8 +23,39 @@ module stg_seq_chk
     input logic cdr_hold
 );
 
+  localparam int unsigned DWELL_W = 17;
+
   logic timed;  // the state has a running timer
   logic [15:0] limit;
+  logic first_cycle;
+  seq_state_e state_seen;
+  logic [DWELL_W-1:0] dwell_q;
+  logic [DWELL_W-1:0] dwell;  // cycles since state_q took its value
+
+  // DWELL COUNT
+  // Counted here rather than read from timer_q, so a timer that stops counting still fails
+  // the bound below
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      first_cycle <= 1'b1;
+      state_seen  <= SEQ_IDLE;
+      dwell_q     <= '0;
+    end else begin
+      first_cycle <= 1'b0;
+      state_seen  <= state_q;
+      dwell_q     <= dwell;
+    end
+  end
+
+  always_comb begin
+    if (first_cycle || state_q != state_seen) begin
+      dwell = '0;
+    end else if (dwell_q != '1) begin
+      dwell = dwell_q + 1'b1;
+    end else begin
+      dwell = dwell_q;
+    end
+  end
 
   always_comb begin
     timed = 1'b1;
@@ -50,7 +81,13 @@ module stg_seq_chk
   // Progress: a timed state never outlives its timer
   a_timer_bound :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-      timed && (timer_q >= limit) |=> state_q != $past(state_q));
+      timed && (dwell >= DWELL_W'(limit)) |=> state_q != $past(
+      state_q
+  ));
+
+  a_timer_counts :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      DWELL_W'(timer_q) == ((dwell > DWELL_W'(16'hffff)) ? DWELL_W'(16'hffff) : dwell));
 
   // GRANTS
   a_grant_states :
@@ -65,14 +102,20 @@ module stg_seq_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) sw_grant |-> !req_q);
 
   a_abort_on_leaving :
-  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-      sw_abort |-> $past(state_q) inside {SEQ_IDLE, SEQ_FAIL, SEQ_TRACK} &&
-          state_q != $past(state_q));
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) sw_abort |-> $past(
+      state_q
+  ) inside {SEQ_IDLE, SEQ_FAIL, SEQ_TRACK} && state_q != $past(
+      state_q
+  ));
 
   // SEQUENCER REQUESTS
   a_request_held :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-      req_q && !seq_done |=> req_q && $stable(req_mask_q) && $stable(req_gear_q));
+      req_q && !seq_done |=> req_q && $stable(
+      req_mask_q
+  ) && $stable(
+      req_gear_q
+  ));
 
   a_request_falls_after_done :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) req_q && seq_done |=> !req_q);
