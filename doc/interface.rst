@@ -668,8 +668,18 @@ at 10^-5 of the symbol rate (531 kHz), from start codes 0 and 64:
   -200 ppm, and the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and
   ±300 ppm, escapes, slips) still lock within 8,192 cycles.
 
-``lock_pd_thr`` stays below ``lol_pd_thr`` = 256, and the slip and eye conditions, which
-keep lock off a slipping loop and a false zero, are unchanged.
+The loss-of-lock default ``lol_pd_thr`` = 768 comes from runs of the same testbench in the
+tracking gear with 0.1 UI of sinusoidal jitter at 170 kHz, 531 kHz and 1.06 MHz, at 32 and
+160 lanes. The loop follows such jitter only in part, and the window mean of ``pd_in`` then
+depends on where the jitter period falls against the window. The largest means were about
+410 at 160 lanes (170 kHz) and 310 at 32 lanes (531 kHz). With the earlier default of 256,
+lock fell on windows without a slip, with the eye open and the decisions error-free. 768
+keeps about 1.9 times the largest mean.
+
+``lock_pd_thr`` stays at 128, below ``lol_pd_thr``. Under such jitter the tracking gear's
+means stay above it, so lock that falls while tracking returns in the acquisition gear,
+which REACQUIRE commits. The slip and eye conditions, which keep lock off a slipping loop
+and a false zero, are unchanged.
 
 False-lock escape
 ~~~~~~~~~~~~~~~~~
@@ -1273,7 +1283,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 10, 1, 1, 128
    * - 16
      - [15:0] lol_pd_thr, [31:16] lock_f_thr
-     - 256, 4096
+     - 768, 4096
    * - 17
      - [15:0] lol_f_thr, [23:16] esc_step
      - 16384, 4

@@ -427,7 +427,7 @@ package stg_pkg;
     ctrl.lock_good = 2'd1;
     ctrl.lol_slips = 8'd1;
     ctrl.lock_pd_thr = 16'd128;
-    ctrl.lol_pd_thr = 16'd256;
+    ctrl.lol_pd_thr = 16'd768;
     ctrl.lock_f_thr = 16'd4096;
     ctrl.lol_f_thr = 16'd16384;
     ctrl.esc_step = 8'd4;

@@ -261,6 +261,9 @@ module stg_cdr_tb;
     if ($value$plusargs("lock_window=%d", override)) set.ctrl.lock_window = 4'(override);
     if ($value$plusargs("lock_good=%d", override)) set.ctrl.lock_good = 2'(override);
     if ($value$plusargs("lock_f_thr=%d", override)) set.ctrl.lock_f_thr = 16'(override);
+    if ($value$plusargs("eye_thr=%d", override)) set.ctrl.eye_thr = 8'(override);
+    if ($value$plusargs("feedback_delta=%d", override))
+      set.coef.feedback = fb_t'(taps.feedback + override);
     return set;
   endfunction
 
@@ -272,6 +275,7 @@ module stg_cdr_tb;
     channel.ppm = ppm;
     channel.sj_amplitude = sj_ui;
     channel.sj_frequency = sj_per_symbol;
+    void'($value$plusargs("noise_rms=%f", channel.noise_rms));
     pi = new(PI_LATENCY);
     adc = new(channel, pi, channel_seed + 2);
     sink = new(tx);
@@ -437,6 +441,8 @@ module stg_cdr_tb;
         ));
     sink.armed = 1'b1;
     wait_cycles(3000);
+    $display("%s: %0d symbol errors in %0d symbols, %0d sink slips, slips %0d late %0d early", label,
+             sink.symbol_errors, sink.symbols, sink.slips, slips_late_seen, slips_early_seen);
     expect_that(sink.aligned && sink.symbol_errors == 0 && sink.slips == 0, $sformatf(
                 "%s: decisions after lock: aligned %0d, %0d errors in %0d symbols, %0d slips",
                 label,
@@ -620,6 +626,145 @@ module stg_cdr_tb;
     expect_that(lock, "hold: lock after the hold");
   endtask
 
+  // TRACKING UNDER JITTER AND GEAR SHIFTS
+  bit window_watch = 1'b0;
+  int windows_seen = 0;
+  int windows_slipped = 0;
+  int lock_falls = 0;
+  longint mean_max = 0;
+  longint drift_max = 0;
+  longint closed_max = 0;
+
+  task automatic watch_start();
+    windows_seen = 0;
+    windows_slipped = 0;
+    lock_falls = 0;
+    mean_max = 0;
+    drift_max = 0;
+    closed_max = 0;
+    window_watch = 1'b1;
+  endtask
+
+  always @(posedge clk_dsp) begin
+    if (window_watch && u_cdr.u_lock.judge) begin
+      windows_seen++;
+      if (u_cdr.u_lock.total_slips != 0) windows_slipped++;
+      if (longint'(u_cdr.u_lock.mean) > mean_max) mean_max = longint'(u_cdr.u_lock.mean);
+      if (longint'(u_cdr.u_lock.drift) > drift_max) drift_max = longint'(u_cdr.u_lock.drift);
+      if (longint'(u_cdr.u_lock.closed_mean) > closed_max)
+        closed_max = longint'(u_cdr.u_lock.closed_mean);
+    end
+    if (window_watch && !lock) lock_falls++;
+  end
+
+  // Judged windows while tracking: lock held, every window within the loss-of-lock limits
+  task automatic watch_windows(string label, int windows, ctrl_grp_t ctrl);
+    longint sink_before = sink.slips;
+    longint late_before = slips_late_seen;
+    longint early_before = slips_early_seen;
+    watch_start();
+    while (windows_seen < windows) wait_cycles(1);
+    window_watch = 1'b0;
+    $display(
+        "%s: %0d windows, mean up to %0d, drift up to %0d, closed up to %0d, %0d windows with slips, lock low on %0d cycles, slips %0d late %0d early, sink slips %0d",
+        label, windows_seen, mean_max, drift_max, closed_max, windows_slipped, lock_falls,
+        slips_late_seen - late_before, slips_early_seen - early_before, sink.slips - sink_before);
+    expect_that(lock_falls == 0, $sformatf("%s: lock held on every cycle", label));
+    expect_that(mean_max <= longint'(ctrl.lol_pd_thr), $sformatf(
+                "%s: window mean %0d within lol_pd_thr %0d", label, mean_max, ctrl.lol_pd_thr));
+    expect_that(drift_max <= longint'(ctrl.lol_f_thr), $sformatf(
+                "%s: window drift %0d within lol_f_thr %0d", label, drift_max, ctrl.lol_f_thr));
+    expect_that(windows_slipped == 0 && slips_late_seen == late_before &&
+                    slips_early_seen == early_before,
+                $sformatf("%s: no slip classified", label));
+    expect_that(sink.slips == sink_before && sink.aligned, $sformatf(
+                "%s: no symbol slip at the sink (%0d)", label, sink.slips - sink_before));
+  endtask
+
+  localparam int JITTER_WINDOWS = 16;
+  localparam int JITTER_POINTS = 3;
+  localparam real JITTER_FREQUENCY[JITTER_POINTS] = '{1.0e-5, 3.2e-6, 2.0e-5};  // per symbol
+
+  // The tracking gear and lock thresholds, with overrides for trial runs
+  function automatic set_t tracking_trial();
+    set_t set = tracking_set();
+    int   override;
+    if ($value$plusargs("kp_trk=%d", override)) set.gear.kp = 5'(override);
+    if ($value$plusargs("ki_trk=%d", override)) set.gear.ki = 5'(override);
+    if ($value$plusargs("lol_pd_thr=%d", override)) set.ctrl.lol_pd_thr = 16'(override);
+    return set;
+  endfunction
+
+  // Lock in the acquisition gear, shift to tracking, then 0.1 UI of jitter at each frequency
+  task automatic test_track_jitter(real ppm);
+    set_t   tracking = tracking_trial();
+    longint lock_time;
+    real    amplitude = 0.1;
+    real    frequencies[$];
+    real    frequency;
+    void'($value$plusargs("sj_ui=%f", amplitude));
+    if ($value$plusargs("sj_per_symbol=%f", frequency)) frequencies.push_back(frequency);
+    else foreach (JITTER_FREQUENCY[i]) frequencies.push_back(JITTER_FREQUENCY[i]);
+    data_at_flip = 1'b1;
+    start_loop(eye_centre(), ppm, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, $sformatf("track_jitter: lock at %0.0f ppm", ppm));
+    if (lock_time < 0) return;
+    flip_to(tracking);
+    wait_cycles(3 * LOCK_BLOCKS);
+    sink.armed = 1'b1;
+    watch_windows("track_jitter: tracking gear, no jitter", 2, tracking.ctrl);
+    expect_that(sink.symbol_errors == 0, "track_jitter: error-free before the jitter");
+
+    // The phase of the jitter runs on across each change of frequency
+    channel.sj_amplitude = amplitude;
+    foreach (frequencies[i]) begin
+      longint errors;
+      string  label = $sformatf("track_jitter: %0.0f ppm, %0.2f UI at %0.0f kHz", ppm, amplitude,
+                                frequencies[i] * 53.125e6);
+      channel.sj_frequency = frequencies[i];
+      wait_cycles(LOCK_BLOCKS);
+      wait_lock(RELOCK_WINDOWS * LOCK_BLOCKS, lock_time);
+      expect_that(lock_time >= 0, $sformatf("%s: lock before the windows are watched", label));
+      errors = sink.symbol_errors;
+      watch_windows(label, JITTER_WINDOWS, tracking.ctrl);
+      expect_that(sink.symbol_errors == errors, $sformatf(
+                  "%s: %0d symbol errors", label, sink.symbol_errors - errors));
+    end
+  endtask
+
+  // Noise as in the in-service tests, lock, tracking gear, then a second tracking gear
+  task automatic test_track_gear();
+    set_t   acquisition = taps_set(1'b0);
+    set_t   tracking;
+    set_t   shifted;
+    longint lock_time;
+    real    noise = (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
+    int     threshold = (VARIANT == VARIANT_LR) ? 14 : 24;
+    void'($value$plusargs("noise_rms=%f", noise));
+    void'($value$plusargs("eye_thr=%d", threshold));
+    acquisition.ctrl.eye_thr = 8'(threshold);
+    tracking = tracking_trial();
+    tracking.ctrl.eye_thr = 8'(threshold);
+    shifted = tracking;
+    shifted.gear.kp = tracking.gear.kp - 1;
+    shifted.gear.ki = tracking.gear.ki - 1;
+    shifted.gear.pmax = 8'd12;
+    data_at_flip = 1'b1;
+    start_loop(eye_centre(), 0.0, acquisition);
+    channel.noise_rms = noise;
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "track_gear: lock under noise");
+    if (lock_time < 0) return;
+    flip_to(tracking);
+    wait_cycles(2 * LOCK_BLOCKS);
+    sink.armed = 1'b1;
+    watch_windows($sformatf("track_gear: tracking gear, noise %0.2f, eye_thr %0d", noise,
+                            threshold), 4, tracking.ctrl);
+    flip_to(shifted);
+    watch_windows("track_gear: second tracking gear", 8, shifted.ctrl);
+  endtask
+
   // AGC AND SIGNAL DETECT
   localparam real VGA_STEP_DB = 0.25;
 
@@ -756,6 +901,10 @@ module stg_cdr_tb;
       "gear_ramp": test_gear_ramp();
       "slip": test_slip();
       "hold": test_hold();
+      "track_jitter": test_track_jitter(0.0);
+      "track_jitter_p200": test_track_jitter(200.0);
+      "track_jitter_m200": test_track_jitter(-200.0);
+      "track_gear": test_track_gear();
       "agc_up": check_agc(16);
       "agc_down": check_agc(-16);
       "sigdet": test_sigdet();
