@@ -677,9 +677,9 @@ lock fell on windows without a slip, with the eye open and the decisions error-f
 keeps about 1.9 times the largest mean.
 
 ``lock_pd_thr`` stays at 128, below ``lol_pd_thr``. Under such jitter the tracking gear's
-means stay above it, so lock that falls while tracking returns in the acquisition gear,
-which REACQUIRE commits. The slip and eye conditions, which keep lock off a slipping loop
-and a false zero, are unchanged.
+window means exceed it, so lock that falls while tracking may not return in that gear;
+REACQUIRE commits the acquisition gear. The slip and eye conditions, which keep lock off a
+slipping loop and a false zero, are unchanged.
 
 False-lock escape
 ~~~~~~~~~~~~~~~~~

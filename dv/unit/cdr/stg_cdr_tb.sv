@@ -441,8 +441,9 @@ module stg_cdr_tb;
         ));
     sink.armed = 1'b1;
     wait_cycles(3000);
-    $display("%s: %0d symbol errors in %0d symbols, %0d sink slips, slips %0d late %0d early", label,
-             sink.symbol_errors, sink.symbols, sink.slips, slips_late_seen, slips_early_seen);
+    $display("%s: %0d symbol errors in %0d symbols, %0d sink slips, slips %0d late %0d early",
+             label, sink.symbol_errors, sink.symbols, sink.slips, slips_late_seen,
+             slips_early_seen);
     expect_that(sink.aligned && sink.symbol_errors == 0 && sink.slips == 0, $sformatf(
                 "%s: decisions after lock: aligned %0d, %0d errors in %0d symbols, %0d slips",
                 label,
@@ -674,9 +675,9 @@ module stg_cdr_tb;
                 "%s: window mean %0d within lol_pd_thr %0d", label, mean_max, ctrl.lol_pd_thr));
     expect_that(drift_max <= longint'(ctrl.lol_f_thr), $sformatf(
                 "%s: window drift %0d within lol_f_thr %0d", label, drift_max, ctrl.lol_f_thr));
-    expect_that(windows_slipped == 0 && slips_late_seen == late_before &&
-                    slips_early_seen == early_before,
-                $sformatf("%s: no slip classified", label));
+    expect_that(
+        windows_slipped == 0 && slips_late_seen == late_before && slips_early_seen == early_before,
+        $sformatf("%s: no slip classified", label));
     expect_that(sink.slips == sink_before && sink.aligned, $sformatf(
                 "%s: no symbol slip at the sink (%0d)", label, sink.slips - sink_before));
   endtask
@@ -720,8 +721,12 @@ module stg_cdr_tb;
     channel.sj_amplitude = amplitude;
     foreach (frequencies[i]) begin
       longint errors;
-      string  label = $sformatf("track_jitter: %0.0f ppm, %0.2f UI at %0.0f kHz", ppm, amplitude,
-                                frequencies[i] * 53.125e6);
+      string label = $sformatf(
+          "track_jitter: %0.0f ppm, %0.2f UI at %0.0f kHz",
+          ppm,
+          amplitude,
+          frequencies[i] * 53.125e6
+      );
       channel.sj_frequency = frequencies[i];
       wait_cycles(LOCK_BLOCKS);
       wait_lock(RELOCK_WINDOWS * LOCK_BLOCKS, lock_time);
@@ -759,8 +764,8 @@ module stg_cdr_tb;
     flip_to(tracking);
     wait_cycles(2 * LOCK_BLOCKS);
     sink.armed = 1'b1;
-    watch_windows($sformatf("track_gear: tracking gear, noise %0.2f, eye_thr %0d", noise,
-                            threshold), 4, tracking.ctrl);
+    watch_windows($sformatf("track_gear: tracking gear, noise %0.2f, eye_thr %0d", noise, threshold
+                  ), 4, tracking.ctrl);
     flip_to(shifted);
     watch_windows("track_gear: second tracking gear", 8, shifted.ctrl);
   endtask
