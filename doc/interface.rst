@@ -1028,10 +1028,10 @@ with the following statistic.
 * The line carries PRBS31 at zero ppm with white noise at the ADC input, 3.5 codes rms in
   SR and 3.0 in LR, which gives a symbol error rate of about 7e-4 in SR and 4e-4 in LR
   with the MLSE on (about 110 and 65 errors per 1,000 cycles at 160 lanes), so that every
-  window holds enough errors to compare. ``eye_thr`` is raised to 24 (SR) and 14 (LR) for
+  window holds enough errors to compare. ``eye_thr`` is raised to 24 (SR) and 16 (LR) for
   this noise. At the default of 12 an open eye reads closed on a few percent of blocks, and
   the run classifier then finds slips that did not happen (the SR loop slipped
-  continuously at 32 lanes). In LR at 3.2 codes rms and ``eye_thr`` 18, a forced ramp of
+  continuously at 32 lanes, and at 14 one false slip in LR ended lock after a gear shift). In LR at 3.2 codes rms and ``eye_thr`` 18, a forced ramp of
   3 UI did not end lock.
 * The reference window is the 2,000 cycles of output that end when COMMIT is written, and
   it must hold at least 50 errors.

@@ -55,7 +55,7 @@ endfunction
 function automatic int inservice_eye_thr();
   int threshold;
   if ($value$plusargs("eye_thr=%d", threshold)) return threshold;
-  return (VARIANT == VARIANT_LR) ? 14 : 24;
+  return (VARIANT == VARIANT_LR) ? 16 : 24;
 endfunction
 
 function automatic void step_sample();
