@@ -62,7 +62,7 @@ $(eval $(call vbuild,ffe_lr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b0,$(FFE_SOURCE
 $(eval $(call vbuild,ffe_sr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b1,$(FFE_SOURCES),-O0))
 
 # MLSE
-MLSE_SOURCES := $(IF_BLK) $(wildcard rtl/mlse/*.sv) rtl/sva/stg_mlse_chk.sv $(REF_PKG) dv/unit/mlse/stg_mlse_tb.sv
+MLSE_SOURCES := $(IF_BLK) rtl/mlse/stg_mlse_pkg.sv $(filter-out %_pkg.sv,$(wildcard rtl/mlse/*.sv)) rtl/sva/stg_mlse_chk.sv $(REF_PKG) dv/unit/mlse/stg_mlse_tb.sv
 $(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES),-O0))
 $(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES),-O0))
 

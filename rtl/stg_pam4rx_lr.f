@@ -32,12 +32,14 @@ rtl/trim/stg_trim.sv
 rtl/trim/stg_trim_agc.sv
 rtl/trim/stg_trim_offset.sv
 rtl/trim/stg_trim_rotate.sv
+rtl/mlse/stg_mlse_pkg.sv
 rtl/mlse/stg_mlse.sv
 rtl/mlse/stg_mlse_argmin4.sv
 rtl/mlse/stg_mlse_backward.sv
 rtl/mlse/stg_mlse_branch.sv
 rtl/mlse/stg_mlse_decide.sv
 rtl/mlse/stg_mlse_forward.sv
+rtl/mlse/stg_mlse_line.sv
 rtl/mlse/stg_mlse_matvec.sv
 rtl/mlse/stg_mlse_metrics.sv
 rtl/mlse/stg_mlse_min4.sv

@@ -131,15 +131,26 @@ module stg_mlse
   logic [SUBS-1:0][SUB_BLOCK-1:0] flag;
 
   for (genvar j = 0; j < SUBS; j++) begin : g_sub
+    chunk_metric_t forward_metric;
+    chunk_metric_t backward_metric;
     core_vector_t forward;
     core_vector_t backward;
     sym_t [SUB_BLOCK-1:1][STATES-1:0] step;
+
+    stg_mlse_line #(
+        .STATES(STATES)
+    ) u_line (
+        .clk_dsp        (clk_dsp),
+        .metric         (metric[j+1]),
+        .forward_metric (forward_metric),
+        .backward_metric(backward_metric)
+    );
 
     stg_mlse_forward #(
         .STATES(STATES)
     ) u_forward (
         .clk_dsp    (clk_dsp),
-        .metric     (metric[j+1]),
+        .metric     (forward_metric),
         .core_octet (octet[j+1][0]),
         .warm_octet (octet[j][1]),
         .warm_vector(edge_vector[j][0]),
@@ -150,7 +161,7 @@ module stg_mlse
         .STATES(STATES)
     ) u_backward (
         .clk_dsp     (clk_dsp),
-        .metric      (metric[j+1]),
+        .metric      (backward_metric),
         .core_octet  (octet[j+1][1]),
         .ahead_octet (octet[j+2][0]),
         .ahead_vector(edge_vector[j+2][1]),

@@ -1,13 +1,14 @@
 // Backward metrics and survivor maps of the core symbols of one MLSE sub-block.
 module stg_mlse_backward
   import stg_pkg::*;
+  import stg_mlse_pkg::*;
 #(
     parameter  int unsigned STATES  = 4,
     localparam int unsigned OCTET_W = BM_W + 3,  // 8 branches
     localparam int unsigned CORE_W  = BM_W + 5   // up to 32 branches
 ) (
     input logic clk_dsp,
-    input logic [SUB_BLOCK-1:0][STATES-1:0][STATES-1:0][BM_W-1:0] metric,  // stage 2, core chunk
+    input logic [SUB_BLOCK-1:0][STATES-1:0][STATES-1:0][BM_W-1:0] metric,  // backward_read_stage(k)
     input logic [STATES-1:0][STATES-1:0][OCTET_W-1:0] core_octet,  // stage 4, core symbols 8-15
     input logic [STATES-1:0][STATES-1:0][OCTET_W-1:0] ahead_octet,  // stage 4, lookahead 0-7
     input logic [STATES-1:0][OCTET_W-1:0] ahead_vector,  // stage 4, B before lookahead symbol 8
@@ -16,26 +17,12 @@ module stg_mlse_backward
 );
 
   localparam int unsigned AHEAD_W = BM_W + 4;  // 16 branches
-  localparam int METRIC_STAGE = 2;
-  localparam int START_STAGE = 5;  // A and the first step of each chain
-  localparam int LAST_STAGE = 9;
-  localparam int LAST = SUB_BLOCK - 1;
-  localparam int JUMP = SUB_BLOCK / 2 - 1;  // B_7 is the second core octet times A
+  localparam int LAST = CORE_LAST;
+  localparam int JUMP = CORE_JUMP;  // B_7 is the second core octet times A
 
   typedef logic [STATES-1:0][CORE_W-1:0] vector_t;
   typedef logic [STATES-1:0][STATES-1:0][BM_W-1:0] metric_t;
   typedef sym_t [STATES-1:0] map_t;
-
-  // SCHEDULE
-  // Two steps per stage, and backward_stage(k) is the stage that registers B_k. B_15 is A,
-  // the upper chain runs B_14 down to B_8 from A and the lower chain B_6 down to B_0 from
-  // B_7. Each single step from B_k to B_{k-1} also gives the survivor map of symbol k.
-  function automatic int backward_stage(int k);
-    if (k > JUMP) return START_STAGE + (LAST - k) / 2;
-    return START_STAGE + (JUMP + 1 - k) / 2;
-  endfunction
-
-  localparam int OWN_MAP_STAGE = backward_stage(JUMP + 1) + 1;
 
   logic [STATES-1:0][AHEAD_W-1:0] ahead;  // A, B after the last core symbol
   vector_t ahead_core;
@@ -62,6 +49,7 @@ module stg_mlse_backward
   end
 
   // CHAINS
+  // Each single step from B_k to B_{k-1} also gives the survivor map of symbol k.
   for (genvar k = 0; k <= LAST; k++) begin : g_step
     localparam int STAGE = backward_stage(k);
 
@@ -93,17 +81,8 @@ module stg_mlse_backward
             .result(result)
         );
       end else begin : g_single
-        metric_t metric_tap[METRIC_STAGE:STAGE-1];
         map_t choice;
         map_t map_tap[STAGE:LAST_STAGE];
-
-        assign metric_tap[METRIC_STAGE] = metric[k+1];
-
-        always_ff @(posedge clk_dsp) begin
-          for (int n = METRIC_STAGE + 1; n < STAGE; n++) begin
-            metric_tap[n] <= metric_tap[n-1];
-          end
-        end
 
         stg_mlse_survivor #(
             .STATES(STATES),
@@ -111,7 +90,7 @@ module stg_mlse_backward
             .VEC_W (CORE_W),
             .OUT_W (CORE_W)
         ) u_step (
-            .matrix(metric_tap[STAGE-1]),
+            .matrix(metric[k+1]),
             .vector(source),
             .result(result),
             .choice(choice)
@@ -140,17 +119,8 @@ module stg_mlse_backward
 
   // SURVIVOR MAP OF SYMBOL 8
   // B_7 comes from the octet, so the map of symbol 8 is one more step from B_8.
-  metric_t own_metric_tap[METRIC_STAGE:OWN_MAP_STAGE-1];
   vector_t unused_own_result;  // B_7 is already known
   map_t own_choice;
-
-  assign own_metric_tap[METRIC_STAGE] = metric[JUMP+1];
-
-  always_ff @(posedge clk_dsp) begin
-    for (int n = METRIC_STAGE + 1; n < OWN_MAP_STAGE; n++) begin
-      own_metric_tap[n] <= own_metric_tap[n-1];
-    end
-  end
 
   stg_mlse_survivor #(
       .STATES(STATES),
@@ -158,7 +128,7 @@ module stg_mlse_backward
       .VEC_W (CORE_W),
       .OUT_W (CORE_W)
   ) u_own_map (
-      .matrix(own_metric_tap[OWN_MAP_STAGE-1]),
+      .matrix(metric[JUMP+1]),
       .vector(g_step[JUMP+1].tap[OWN_MAP_STAGE-1]),
       .result(unused_own_result),
       .choice(own_choice)

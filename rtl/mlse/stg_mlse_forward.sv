@@ -1,13 +1,14 @@
 // Forward metrics of the core symbols of one MLSE sub-block.
 module stg_mlse_forward
   import stg_pkg::*;
+  import stg_mlse_pkg::*;
 #(
     parameter  int unsigned STATES  = 4,
     localparam int unsigned OCTET_W = BM_W + 3,  // 8 branches
     localparam int unsigned CORE_W  = BM_W + 5   // up to 32 branches
 ) (
     input logic clk_dsp,
-    input logic [SUB_BLOCK-1:0][STATES-1:0][STATES-1:0][BM_W-1:0] metric,  // stage 2, core chunk
+    input logic [SUB_BLOCK-1:0][STATES-1:0][STATES-1:0][BM_W-1:0] metric,  // forward_read_stage(k)
     input logic [STATES-1:0][STATES-1:0][OCTET_W-1:0] core_octet,  // stage 4, core symbols 0-7
     input logic [STATES-1:0][STATES-1:0][OCTET_W-1:0] warm_octet,  // stage 4, warm-up 8-15
     input logic [STATES-1:0][OCTET_W-1:0] warm_vector,  // stage 4, F after warm-up symbol 7
@@ -15,21 +16,10 @@ module stg_mlse_forward
 );
 
   localparam int unsigned WARM_W = BM_W + 4;  // 16 branches
-  localparam int METRIC_STAGE = 2;
-  localparam int START_STAGE = 5;  // W and the first step of each chain
-  localparam int LAST_STAGE = 9;
-  localparam int JUMP = SUB_BLOCK / 2 - 1;  // F_7 is W times the first core octet
+  localparam int JUMP = CORE_JUMP;  // F_7 is W times the first core octet
 
   typedef logic [STATES-1:0][CORE_W-1:0] vector_t;
   typedef logic [STATES-1:0][STATES-1:0][BM_W-1:0] metric_t;
-
-  // SCHEDULE
-  // Two steps per stage, and forward_stage(k) is the stage that registers F_k. The lower
-  // chain runs F_0 to F_6 from W and the upper chain F_8 to F_15 from F_7.
-  function automatic int forward_stage(int k);
-    if (k < JUMP) return START_STAGE + (k + 1) / 2;
-    return START_STAGE + (k - JUMP + 1) / 2;
-  endfunction
 
   logic [STATES-1:0][WARM_W-1:0] warm;  // W, F after the warm-up
   vector_t warm_core;
@@ -83,16 +73,6 @@ module stg_mlse_forward
           .result(result)
       );
     end else begin : g_single
-      metric_t metric_tap[METRIC_STAGE:STAGE-1];
-
-      assign metric_tap[METRIC_STAGE] = metric[k];
-
-      always_ff @(posedge clk_dsp) begin
-        for (int n = METRIC_STAGE + 1; n < STAGE; n++) begin
-          metric_tap[n] <= metric_tap[n-1];
-        end
-      end
-
       stg_mlse_vecmat #(
           .STATES(STATES),
           .VEC_W (CORE_W),
@@ -100,7 +80,7 @@ module stg_mlse_forward
           .OUT_W (CORE_W)
       ) u_step (
           .vector(source),
-          .matrix(metric_tap[STAGE-1]),
+          .matrix(metric[k]),
           .result(result)
       );
     end
