@@ -1,6 +1,7 @@
 // Scores, reliability flags and decisions of the core symbols of one MLSE sub-block.
 module stg_mlse_decide
   import stg_pkg::*;
+  import stg_mlse_pkg::*;
 #(
     parameter int unsigned STATES = 4,
     parameter int unsigned LATENCY = 3,  // register stages to the output
@@ -29,6 +30,8 @@ module stg_mlse_decide
   for (genvar k = 0; k < SUB_BLOCK; k++) begin : g_score
     logic [SCORE_W-1:0] minimum;
     logic [SCORE_W-1:0] second;
+    logic [SPREAD_W-1:0] gap;  // at most 126
+    logic [1:0][SCORE_W-SPREAD_W-1:0] unused_high;  // the gap needs only the low bits
 
     always_comb begin
       for (int t = 0; t < STATES; t++) begin
@@ -45,7 +48,9 @@ module stg_mlse_decide
         .second (second)
     );
 
-    assign close[k] = (second - minimum) < SCORE_W'(threshold);
+    assign gap = SPREAD_W'(second) - SPREAD_W'(minimum);
+    assign unused_high = {second[SCORE_W-1:SPREAD_W], minimum[SCORE_W-1:SPREAD_W]};
+    assign close[k] = gap < threshold;
   end
 
   // DECISIONS

@@ -40,4 +40,17 @@ package stg_mlse_pkg;
     return backward_stage(k - 1) - 1;
   endfunction
 
+  // ORDER OF METRICS
+  // Every set of values that one comparison sees lies within 126 of its smallest member: a
+  // state-metric vector spreads by at most 63, and so does every row and column of a branch
+  // or product matrix. The sign of the difference of the low SPREAD_W bits therefore orders
+  // two such values exactly at any width, and the metrics themselves keep their full width.
+  localparam int unsigned SPREAD_W = BM_W + 2;
+
+  function automatic logic precedes(logic [SPREAD_W-1:0] left, logic [SPREAD_W-1:0] right);
+    logic [SPREAD_W-1:0] difference;
+    difference = left - right;
+    return difference[SPREAD_W-1];
+  endfunction
+
 endpackage

@@ -1,5 +1,7 @@
 // Smallest and second-smallest of the four state scores of one symbol.
-module stg_mlse_rank #(
+module stg_mlse_rank
+  import stg_mlse_pkg::*;
+#(
     parameter int unsigned STATES = 4,
     parameter int unsigned WIDTH  = 12
 ) (
@@ -9,9 +11,15 @@ module stg_mlse_rank #(
 );
 
   localparam int unsigned COUNT_W = $clog2(STATES);
+  localparam bit MODULAR = WIDTH > SPREAD_W;
 
   logic [STATES-1:0][ STATES-1:0] ahead;  // ahead[i][j]: score i ranks ahead of score j
   logic [STATES-1:0][COUNT_W-1:0] rank;
+
+  function automatic logic below(logic [WIDTH-1:0] left, logic [WIDTH-1:0] right);
+    if (MODULAR) return precedes(SPREAD_W'(left), SPREAD_W'(right));
+    return left < right;
+  endfunction
 
   // PAIRWISE ORDER
   // Equal scores are ordered by index, so every score gets a distinct rank.
@@ -19,9 +27,9 @@ module stg_mlse_rank #(
     for (int i = 0; i < STATES; i++) begin
       for (int j = 0; j < STATES; j++) begin
         if (i < j) begin
-          ahead[i][j] = score[i] <= score[j];
+          ahead[i][j] = !below(score[j], score[i]);
         end else if (i > j) begin
-          ahead[i][j] = !(score[j] <= score[i]);
+          ahead[i][j] = below(score[i], score[j]);
         end else begin
           ahead[i][j] = 1'b0;
         end

@@ -61,6 +61,7 @@ module stg_mlse_chk
     logic [SUB_BLOCK-1:0][STATES-1:0][PM_W-1:0] score;  // S of the core
     logic [SUB_BLOCK-1:0] tie;  // two S values share the minimum
     logic [SUB_BLOCK-1:0][PM_W-1:0] spread;  // second smallest minus smallest S
+    logic [SUB_BLOCK-1:0][PM_W-1:0] score_range;  // largest minus smallest S
     logic first_is_argmin;  // the first decision is the lowest index of the smallest S_c0
     logic [SUB_BLOCK-1:0] follows_map;  // decision k is the survivor of decision k - 1
     sym_t first;
@@ -85,6 +86,7 @@ module stg_mlse_chk
       value = '0;
       hits = 0;
       spread = '0;
+      score_range = '0;
       tie = '0;
       for (int k = 0; k < SUB_BLOCK; k++) begin
         for (int t = 0; t < STATES; t++) begin
@@ -100,6 +102,7 @@ module stg_mlse_chk
           end
         end
         spread[k] = sorted[1] - sorted[0];
+        score_range[k] = sorted[STATES-1] - sorted[0];
         hits = 0;
         for (int t = 0; t < STATES; t++) begin
           if (score[k][t] == sorted[0]) hits++;
@@ -154,6 +157,11 @@ module stg_mlse_chk
       assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
         (settled > LAT_MLSE) |->
           flagged[k] == (spread_line[DELAY-1][k] < PM_W'(threshold_line[DELAY-1])));
+
+      // The decision unit orders the scores by the low bits of their differences
+      a_score_range :
+      assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+        (settled > LAT_MLSE) |-> score_range[k] <= PM_W'(2 * ((1 << BM_W) - 1)));
 
       a_tie_flag :
       assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
