@@ -9,7 +9,9 @@ module stg_mlse_branch
     output logic [STATES-1:0][STATES-1:0][BM_W-1:0] metric  // metric[s][t]
 );
 
-  localparam int unsigned DIFF_W = REF_W + 1;
+  // The references stay within -255 to +255 (an 8-bit level plus an echo of at most 128), so
+  // every difference fits in REF_W bits.
+  localparam int unsigned DIFF_W = REF_W;
   localparam logic [DIFF_W-1:0] METRIC_MAX = DIFF_W'((1 << BM_W) - 1);
 
   for (genvar s = 0; s < STATES; s++) begin : g_from
