@@ -135,10 +135,10 @@ First review
      - At LANES = 16 the LR FFE and the MLSE each exceed the 40,000 cells that the layout
        flow takes in one run.
      - Layout runs unit by unit: the FFE as window and lane slices, the MLSE as a chunk's
-       branch metrics, half a chunk's product tree, and a sub-block's forward, backward and
-       decision units.
+       branch metrics, half a chunk's product tree, and a sub-block's metric line, forward,
+       backward and decision units.
      - ``make timing`` synthesizes and times the lane slice and every MLSE unit alone (each
-       MLSE unit at most 37,206 cells); ``make pnr`` is not built yet
+       MLSE unit at most 36,230 cells); ``make pnr`` is not built yet
 
 Second review
 -------------
