@@ -154,6 +154,12 @@ module stg_adapt_conv_tb;
   real    power[$];  // mean e^2 over lanes 0..15 per window
   longint errors[$];  // sink symbol errors per window
 
+  // Working coefficients over the last windows, sampled every cycle
+  bit     tail_on = 1'b0;
+  longint tail_cycles = 0;
+  longint tap_sum[NT];
+  longint tap_square[NT];
+
   function automatic void dsp_cycle();
     adc_block_t data = '0;
     logic [4:0] slice = '0;
@@ -174,6 +180,13 @@ module stg_adapt_conv_tb;
         window_blocks = 0;
         window_power = 0.0;
       end
+    end
+    if (tail_on) begin
+      for (int tap = 0; tap < NT; tap++) begin
+        tap_sum[tap] += longint'(work_set.coef.ffe[tap]);
+        tap_square[tap] += longint'(work_set.coef.ffe[tap]) ** 2;
+      end
+      tail_cycles++;
     end
     if (channel_on) adc.next_block(pi_code, vga_code, ctle_code, 1'b0, data, slice, valid);
     adc_data  = data;
@@ -201,19 +214,19 @@ module stg_adapt_conv_tb;
     if (slverr) $fatal(1, "write of 0x%08h to 0x%03h returned PSLVERR", data, addr);
   endtask
 
-  task automatic bank_write(int word, logic [31:0] data);
-    reg_write(REG_BANK0 + ADDR_W'(4 * word), data);
+  task automatic bank_write(int word, logic [31:0] data, int bank = 0);
+    reg_write(((bank == 0) ? REG_BANK0 : REG_BANK1) + ADDR_W'(4 * word), data);
   endtask
 
   task automatic ctrl_write(int word, logic [31:0] data);
     reg_write(REG_CTRL + ADDR_W'(4 * word), data);
   endtask
 
-  // Commit from bank 0 and wait until it is done
-  task automatic commit(group_mask_t mask);
+  // Commit from a bank and wait until it is done
+  task automatic commit(group_mask_t mask, bit bank = 1'b0);
     logic [31:0] status;
     int          polls = 0;
-    reg_write(REG_COMMIT, {23'b0, 1'b0, 3'b0, mask});
+    reg_write(REG_COMMIT, {23'b0, bank, 3'b0, mask});
     do begin
       reg_read(REG_COMMIT_STATUS, status);
       polls++;
@@ -327,6 +340,7 @@ module stg_adapt_conv_tb;
       $display("  window %0d%s: %0.2f, %0d symbol errors", w, (w < frozen_windows) ? " (frozen)" : "",
                power[w], errors[w]);
     $display("final %s", coef_text(set));
+    report_taps();
     $display("CONVERGENCE %s: frozen error power %0.2f, final %0.2f, converged after %0d cycles, %0d symbol errors in %0d symbols after convergence",
              start, start_power, final_power,
              (converged < 0) ? -1 : (converged - frozen_windows) * WINDOW, errors_after, symbols_after);
@@ -345,6 +359,42 @@ module stg_adapt_conv_tb;
       if (int'(set.coef.ffe[tap]) == int'(set.ctrl.bound_tap) ||
           int'(set.coef.ffe[tap]) == -int'(set.ctrl.bound_tap))
         fail($sformatf("tap %0d ends on its bound", tap));
+  endtask
+
+  // Mean and spread of each tap over the last windows
+  function automatic void report_taps();
+    string means = "mean taps over the last windows";
+    string spreads = "tap rms about the mean";
+    for (int tap = 0; tap < NT; tap++) begin
+      real mean = real'(tap_sum[tap]) / real'(tail_cycles);
+      real spread = real'(tap_square[tap]) / real'(tail_cycles) - mean ** 2;
+      means = {means, $sformatf(" %0.2f", mean)};
+      spreads = {spreads, $sformatf(" %0.2f", (spread > 0.0) ? $sqrt(spread) : 0.0)};
+    end
+    $display("%s", means);
+    $display("%s", spreads);
+  endfunction
+
+  // Study: the rounded mean taps and the final levels and feedback tap, frozen, for four windows
+  task automatic refreeze();
+    set_t set = work_set;
+    real  frozen = 0.0;
+    for (int tap = 0; tap < NT; tap++) begin
+      int value = int'($floor(real'(tap_sum[tap]) / real'(tail_cycles) + 0.5));
+      bank_write(BANK_FFE + tap, {23'b0, COEF_W'(value)}, 1);
+    end
+    bank_write(BANK_FEEDBACK, {24'b0, set.coef.feedback}, 1);
+    bank_write(BANK_LEVELS, {set.coef.level[3], set.coef.level[2], set.coef.level[1],
+                             set.coef.level[0]}, 1);
+    ctrl_write(CTRL_ADAPT, adapt_word(1'b1));
+    commit(5'b10001, 1'b1);
+    wait_cycles(SETTLE);
+    while (window_cycles != 0) wait_cycles(1);
+    measure_on = 1'b1;
+    wait_cycles(4 * WINDOW);
+    measure_on = 1'b0;
+    for (int w = power.size() - 4; w < power.size(); w++) frozen += power[w] / 4.0;
+    $display("rounded mean taps frozen: %s, error power %0.2f", coef_text(work_set), frozen);
   endtask
 
   // RUN
@@ -381,11 +431,15 @@ module stg_adapt_conv_tb;
     ctrl_write(CTRL_ADAPT, adapt_word(1'b0));
     commit(MASK_CTRL);
     frozen_windows = power.size();
-    wait_cycles(adapt_cycles);
+    wait_cycles(adapt_cycles - FINAL_WINDOWS * WINDOW);
+    tail_on = 1'b1;
+    wait_cycles(FINAL_WINDOWS * WINDOW);
     while (window_cycles != 0) wait_cycles(1);
+    tail_on = 1'b0;
     measure_on = 1'b0;
 
     report(frozen_windows);
+    if ($test$plusargs("refreeze")) refreeze();
     if (failures == 0) begin
       $display("TEST adapt_conv_%s PASSED", start);
       $finish;
