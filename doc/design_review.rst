@@ -44,8 +44,9 @@ First review
        that start ends worse than it began in LR (mean ``|e|`` 4.22 in the first window,
        about 5 after it), and in SR the mean ``|e|`` falls to 3.4 by cycle 4,144 and then
        climbs to 8.0 by cycle 22,576, which looks like the joint walk of phase and taps.
-       The learning-curve check passes both, because it compares each window with the
-       level the run settles at.
+       The learning-curve check passed both, because it compares each window with the
+       level the run settles at. The loop-mode tests now also fail a curve that rises
+       again after convergence (interface specification, Adaptation, Convergence).
        ``ser_lr_adapt_p200_sj`` and ``ser_lr_adapt_m200_sj`` adapt with the loop running,
        0.1 UI jitter and noise, and keep the LR error rate at 1.294 and 1.141 times the
        floating-point model's with its MMSE taps (limit 1.5, no sink slip in 2,000,000

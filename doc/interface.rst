@@ -897,6 +897,24 @@ samples converges to these taps in the mean, so the ratio of the two rates measu
 the sign-sign engine, its held taps and the fixed-point datapath cost. The RTL rate must
 be at most 1.5 times the model's, at the noise where the model gives about 1e-4.
 
+Convergence
+~~~~~~~~~~~
+
+We judge convergence on the learning curve of the top-level tests, the mean ``|e_k|`` over
+lanes 0 to 15 of the valid slicer blocks in windows of 256 cycles. Cycles count from the
+flip of the commit that starts adaptation, and the first window starts when that commit
+ends. The curve holds 96 windows (24,576 cycles), and its steady level is the mean over
+the windows that start 16,384 cycles or more after the first.
+
+* The taps have converged at the first window from which every window is at most 1.1 times
+  the steady level plus 0.25. This window must start within 16,384 cycles, the default
+  ``t_ffe``.
+* With the clock recovery in loop mode the curve must not rise again once converged. A level
+  is the mean over four consecutive windows, and every window from the converged one on is
+  at most 1.25 times the lowest level that ends before it plus 0.25. A curve that falls and
+  then climbs back towards its start fails this rule, although its last windows set the
+  steady level.
+
 Commits
 -------
 

@@ -10,6 +10,12 @@ localparam int EPOCH_CYCLES = 256;  // epoch_log2 default
 localparam real CONVERGED_RATIO = 1.1;
 localparam real CONVERGED_MARGIN = 0.25;
 
+// No rise after convergence: every later window within 25 % plus a quarter LSB of the lowest
+// level reached before it, a level being the mean of four consecutive windows
+localparam real RISE_RATIO = 1.25;
+localparam real RISE_MARGIN = 0.25;
+localparam int RISE_SPAN = 4;
+
 // MEASUREMENT
 
 typedef struct {
@@ -94,12 +100,16 @@ endtask
 // Returns the cycle after the flip from which every window stays within the margin of the steady
 // state (the windows after the budget), or -1.
 task automatic learning_curve(input longint start, input string label, input set_t first_set,
-                              output longint converged_at);
+                              input bit check_rise, output longint converged_at);
   adapt_stats_t windows   [$];
   adapt_stats_t tail;
   real          steady;
   int           converged = -1;
   longint       offset;
+  real          lowest;
+  real          lowest_before     [$];
+  real          worst;
+  int           worst_window;
 
   // The curve starts at the end of the commit, which is later than the flip
   offset = cycle - start;
@@ -120,7 +130,7 @@ task automatic learning_curve(input longint start, input string label, input set
   end
   $display("adaptation from %s: mean |e| %0.2f in the first window, steady %0.2f", label,
            mean_error(windows[0]), steady);
-  for (int window = 0; window < windows.size(); window += 8)
+  for (int window = 0; window < windows.size(); window += 4)
     $display("  cycle %6d: mean |e| %0.2f", offset + window * ADAPT_WINDOW, mean_error(
              windows[window]));
   $display("  start: %s", coefficient_list(first_set));
@@ -136,6 +146,47 @@ task automatic learning_curve(input longint start, input string label, input set
               ADAPT_BUDGET,
               converged_at
               ));
+
+  // NO RISE AFTER CONVERGENCE
+  // lowest_before[w] is the lowest level of the windows that end before window w
+  lowest = 0.0;
+  for (int window = 0; window < windows.size(); window++) begin
+    int first = window - RISE_SPAN;
+    if (first >= 0) begin
+      adapt_stats_t run = '{default: 0};
+      for (int part = first; part < window; part++) begin
+        run.lanes += windows[part].lanes;
+        run.error_sum += windows[part].error_sum;
+      end
+      if (first == 0 || mean_error(run) < lowest) lowest = mean_error(run);
+    end
+    lowest_before.push_back(lowest);
+  end
+  worst = 0.0;
+  worst_window = -1;
+  for (int window = (converged < RISE_SPAN) ? RISE_SPAN : converged; window < windows.size();
+       window++) begin
+    real excess = mean_error(windows[window]) - RISE_RATIO * lowest_before[window] - RISE_MARGIN;
+    if (worst_window < 0 || excess > worst) begin
+      worst = excess;
+      worst_window = window;
+    end
+  end
+  if (worst_window >= 0) begin
+    $display("after convergence: window at cycle %0d has mean |e| %0.2f, lowest level before it %0.2f (limit %0.2f x lowest + %0.2f, worst excess %0.2f)",
+             offset + worst_window * ADAPT_WINDOW, mean_error(windows[worst_window]),
+             lowest_before[worst_window], RISE_RATIO, RISE_MARGIN, worst);
+    if (check_rise)
+      expect_that(worst <= 0.0, $sformatf(
+                  "%s: window at cycle %0d with mean |e| %0.2f, above %0.2f x the lowest level %0.2f before it + %0.2f",
+                  label,
+                  offset + worst_window * ADAPT_WINDOW,
+                  mean_error(windows[worst_window]),
+                  RISE_RATIO,
+                  lowest_before[worst_window],
+                  RISE_MARGIN
+                  ));
+  end
 endtask
 
 // Preset taps or a cursor-only FFE, default steps; the learning curve of the mean |e| must reach
@@ -153,7 +204,7 @@ task automatic test_adapt_converge(variant_e variant, bit cursor_only);
   configure_adapt(taps, cursor_only);
   first_set = model.sets[model.work_tag];
   start_adapt(8, 8, 8, 0, start);
-  learning_curve(start, cursor_only ? "a cursor-only FFE" : "the preset taps", first_set,
+  learning_curve(start, cursor_only ? "a cursor-only FFE" : "the preset taps", first_set, 1'b0,
                  converged_at);
 
   // PRBS31 on the adapted taps, adaptation still running
@@ -165,6 +216,14 @@ task automatic test_adapt_converge(variant_e variant, bit cursor_only);
 endtask
 
 // CLOCK RECOVERY IN LOOP MODE
+
+// Steps of the loop-mode tests, the defaults unless +mu_ffe, +mu_level or +mu_fb give others
+// for a study
+function automatic int loop_step(string name);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return 8;
+endfunction
 
 // Lock at the eye centre with the preset taps, then adaptation from the preset taps in the
 // acquisition gear, as in bring-up, and on the same lock from a cursor-only FFE in the tracking
@@ -200,7 +259,7 @@ task automatic test_adapt_loop(variant_e variant, real ppm);
     // closed eye of a cursor-only FFE and move the phase away from it.
     if (!cursor_only) begin
       first_set = model.sets[model.work_tag];
-      start_adapt(8, 8, 8, 0, start);
+      start_adapt(loop_step("mu_ffe"), loop_step("mu_level"), loop_step("mu_fb"), 0, start);
     end else begin
       int coefficients[$];
       int bank = free_bank();
@@ -212,7 +271,7 @@ task automatic test_adapt_loop(variant_e variant, real ppm);
       start = last_flip_edge;
       first_set = model.flip_set;
     end
-    learning_curve(start, label, first_set, converged_at);
+    learning_curve(start, label, first_set, 1'b1, converged_at);
     convergence[phase] = converged_at;
 
     sink.clear_counts();
