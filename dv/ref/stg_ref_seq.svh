@@ -212,7 +212,9 @@ class stg_ref_seq;
       released_edge = at;
     end
 
-    // Next state: loss of signal, then loss of lock, then the state's own progress
+    // Next state: loss of signal, then loss of lock, then the state's own progress. ACQUIRE and
+    // REACQUIRE look at lock only after the edge at which their commit is done, so a lock that is
+    // already high moves them on one edge later.
     next = state;
     if (seq_watches_signal(state) && !signal_detect) begin
       next = SEQ_WAIT_SIGNAL;
@@ -229,7 +231,7 @@ class stg_ref_seq;
         end
         SEQ_AGC: if (count >= longint'(ctrl.t_agc)) next = trained ? SEQ_REACQUIRE : SEQ_ACQUIRE;
         SEQ_ACQUIRE: begin
-          if (finished && lock) next = SEQ_FFE;
+          if (done && lock) next = SEQ_FFE;
           else if (count >= longint'(ctrl.t_acq)) next = SEQ_FAIL;
         end
         SEQ_FFE: begin
@@ -241,7 +243,7 @@ class stg_ref_seq;
         end
         SEQ_TRACK: if (!finished && count >= longint'(ctrl.t_track)) next = SEQ_FAIL;
         SEQ_REACQUIRE: begin
-          if (finished && lock) next = SEQ_TRACK;
+          if (done && lock) next = SEQ_TRACK;
           else if (count >= longint'(ctrl.t_acq)) next = SEQ_FAIL;
         end
         default: ;
