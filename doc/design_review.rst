@@ -261,8 +261,11 @@ Review of the clock recovery revision
        WAIT_SIGNAL and then AGC, the taps and levels are unchanged until the loop locks again,
        the gain rises and the link is back in TRACK with error-free PRBS31, 20,576 (SR) and
        22,880 (LR) cycles from signal detect after the loss in FFE and 2,464 after the loss in
-       TRACK. The tests fail on the reference-model comparison, because ``cdr_hold`` releases
-       the loop one cycle after the sequencer leaves WAIT_SIGNAL (see the known failures)
+       TRACK. The LR test failed on the reference-model comparison before the model's ACQUIRE
+       and REACQUIRE waited for the edge after their commit is done, and has not been rerun
+       since. ``sr32_seq_los_sr`` passes and agrees with the model on every cycle.
+       ``lr32_seq_los_lr`` agrees with the model but ends in FAIL after the loss in FFE (see the
+       known failures)
    * - DR-17
      - low
      - An escape kick that runs across a gear flip adds up to one code per cycle to a
@@ -441,19 +444,19 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 127
    * - M39
      - ``stg_seq``
-     - not run; no test moves the sequencer out of IDLE
+     - not run (no bench time left)
      - 
    * - M40
      - ``stg_seq``
-     - not run; no test moves the sequencer out of IDLE
+     - not run (no bench time left)
      - 
    * - M41
      - ``stg_seq``
-     - not run; no test moves the sequencer out of IDLE
-     - 
+     - killed by ``sr32_seq_los_sr``
+     - 646
    * - M42
      - ``stg_seq``
-     - not run; no test moves the sequencer out of IDLE
+     - not run yet
      - 
 
 M29 left the table because its line went with the MLSE split. We waive one row
