@@ -456,8 +456,8 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 646
    * - M42
      - ``stg_seq``
-     - not run yet
-     - 
+     - killed by ``sr32_seq_los_sr``
+     - 834
 
 M29 left the table because its line went with the MLSE split. We waive one row
 (``dv/mutants/waived.list``), which the runner reports without running it:
