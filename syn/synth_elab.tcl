@@ -98,5 +98,13 @@ yosys setattr -mod -set keep_hierarchy 1 {*}$kept
 yosys hierarchy -check -top $top
 # The Verilog writer has no form for a bitwise mux
 yosys simplemap t:\$bwmux
-yosys write_verilog -noattr $::env(SYN_OUT)
+
+# Of the attributes only keep is written, so that register copies survive opt_merge in the flow
+set unset {}
+foreach name {src hdlname top full_case parallel_case keep_hierarchy} {
+  lappend unset -unset $name
+}
+yosys setattr -mod {*}$unset
+yosys setattr {*}$unset
+yosys write_verilog $::env(SYN_OUT)
 puts "kept [join $kept { }]"
