@@ -11,13 +11,18 @@ macro_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 keep=$(grep -v "^#" syn/keep.txt | tr '\n' ' ')
 status=0
 
-# Every step runs under a 12 GB address space limit; runtime and peak memory come from time
-ulimit -v 12582912
+# Every step runs under an address space limit (SYNTH_VMEM_KB, 12 GB unless given); runtime
+# and peak memory come from time
+ulimit -v "${SYNTH_VMEM_KB:-12582912}"
 measure() {
   local log=$1
   shift
   /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$log.time" "$@" >"$log" 2>&1
 }
+
+# SYNTH_STEPS repeats some of the steps on the results of an earlier run, for example the
+# timing alone (sta) after it ran out of memory
+steps=" ${SYNTH_STEPS:-elab synth sta} "
 
 variants=${VARIANTS:-lr sr}
 for variant in $variants; do
@@ -27,14 +32,15 @@ for variant in $variants; do
   base=$work/results/asap7/$name/base
   stat=$work/reports/asap7/$name/base/synth_stat.txt
   elaborated=$work/$name.elab.v
-  rm -rf "$base" "$work/reports/asap7/$name" "$work/logs/asap7/$name"
   echo "== $top, LANES = $lanes" >"$summary"
 
   # ELABORATION
-  SYN_TOP=$top SYN_PARAMS="LANES $lanes" SYN_KEEP="$keep" SYN_OUT=$elaborated \
-    SYN_FILES="$(sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' rtl/$top.f | tr '\n' ' ')" \
-    SYN_MACRO_LIBS=$macro_lib measure "$work/$name.elab.log" yosys -c syn/synth_elab.tcl
-  kept=$(sed -n 's/^kept //p' "$work/$name.elab.log")
+  if [[ $steps == *" elab "* ]]; then
+    SYN_TOP=$top SYN_PARAMS="LANES $lanes" SYN_KEEP="$keep" SYN_OUT=$elaborated \
+      SYN_FILES="$(sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' rtl/$top.f | tr '\n' ' ')" \
+      SYN_MACRO_LIBS=$macro_lib measure "$work/$name.elab.log" yosys -c syn/synth_elab.tcl
+  fi
+  kept=$(sed -n 's/^kept //p' "$work/$name.elab.log" 2>/dev/null)
   if [ -z "$kept" ]; then
     echo "elaboration failed, see $name.elab.log" >>"$summary"
     status=1
@@ -42,10 +48,13 @@ for variant in $variants; do
   fi
 
   # SYNTHESIS
-  (cd "$work" && DESIGN_NAME=$top SYN_VARIANT=$variant SYN_LANES=$lanes \
-    SYN_ELABORATED=$elaborated SYN_KEEP_MODULES="$kept" \
-    measure "$work/$name.synth.log" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    "results/asap7/$name/base/1_2_yosys.v")
+  if [[ $steps == *" synth "* ]]; then
+    rm -rf "$base" "$work/reports/asap7/$name" "$work/logs/asap7/$name"
+    (cd "$work" && DESIGN_NAME=$top SYN_VARIANT=$variant SYN_LANES=$lanes \
+      SYN_ELABORATED=$elaborated SYN_KEEP_MODULES="$kept" \
+      measure "$work/$name.synth.log" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+      "results/asap7/$name/base/1_2_yosys.v")
+  fi
   if [ ! -f "$base/1_2_yosys.v" ]; then
     echo "synthesis failed, see $name.synth.log" >>"$summary"
     status=1
@@ -53,11 +62,13 @@ for variant in $variants; do
   fi
 
   # TIMING
-  for corner in SS FF; do
-    STA_LIBS="$(ls $libs/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_${corner}_nldm_2*.lib* $libs/asap7sc7p5t_SEQ_RVT_${corner}_nldm_2*.lib | sort -u) $macro_lib" \
-      STA_NETLIST=$base/1_2_yosys.v STA_TOP=$top STA_SDC=$root/syn/constraint.sdc STA_PATHS=20 \
-      measure "$work/$name.sta_$corner.log" sta -exit syn/sta.tcl
-  done
+  if [[ $steps == *" sta "* ]]; then
+    for corner in SS FF; do
+      STA_LIBS="$(ls $libs/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_${corner}_nldm_2*.lib* $libs/asap7sc7p5t_SEQ_RVT_${corner}_nldm_2*.lib | sort -u) $macro_lib" \
+        STA_NETLIST=$base/1_2_yosys.v STA_TOP=$top STA_SDC=$root/syn/constraint.sdc STA_PATHS=20 \
+        measure "$work/$name.sta_$corner.log" sta -exit syn/sta.tcl
+    done
+  fi
 
   # REPORT
   {
