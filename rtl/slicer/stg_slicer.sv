@@ -25,14 +25,16 @@ module stg_slicer
   bounds_t bound_low;
   bounds_t bound_high;
 
-  // Stage 1 registers
+  // Stage 1 registers, set-derived values once per group of lanes
+  localparam int unsigned GROUP_LANES = 16;
+  localparam int unsigned LANE_GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
   logic valid_1;
   logic tag_1;
   y_t [LANES-1:0] sample_1;
-  ref_t [STATES-1:0][STATES-1:0] refs_1;
-  ref_t [STATES-1:0][THRESHOLDS-1:0] thresholds_1;
-  bounds_t bound_low_1;
-  bounds_t bound_high_1;
+  ref_t [LANE_GROUPS-1:0][STATES-1:0][STATES-1:0] refs_1;
+  ref_t [LANE_GROUPS-1:0][STATES-1:0][THRESHOLDS-1:0] thresholds_1;
+  bounds_t [LANE_GROUPS-1:0] bound_low_1;
+  bounds_t [LANE_GROUPS-1:0] bound_high_1;
 
   sym_t [LANES-1:0][STATES-1:0] step;
   err_t [LANES-1:0][STATES-1:0] step_error;
@@ -49,10 +51,9 @@ module stg_slicer
   err_t [LANES-1:0][STATES-1:0] error_2;
   logic [LANES-1:0][STATES-1:0] flag_2;
 
-  // Decision carry, one copy per 16 lanes
-  localparam int unsigned CARRY_COPIES = LANES / 16;
+  // Decision carry, one copy per group of lanes
   logic previous_valid;  // FFE block before the one in stage 2 was valid
-  (* keep *) sym_t [CARRY_COPIES-1:0] carry;
+  sym_t [LANE_GROUPS-1:0] carry;
 
   // STAGE 1
   assign level = in_blk.tag ? sets.set1.coef.level : sets.set0.coef.level;
@@ -85,10 +86,19 @@ module stg_slicer
 
   always_ff @(posedge clk_dsp) begin
     sample_1 <= in_blk.data;
-    refs_1 <= refs;
-    thresholds_1 <= thresholds;
-    bound_low_1 <= bound_low;
-    bound_high_1 <= bound_high;
+  end
+
+  // Every group of lanes reads its own copy to bound the fanout of a register bit. The keep
+  // sits on the block because Yosys merges identical flops, and a keep on the variable does
+  // not reach the cells.
+  (* keep *)
+  always_ff @(posedge clk_dsp) begin
+    for (int group = 0; group < LANE_GROUPS; group++) begin
+      refs_1[group] <= refs;
+      thresholds_1[group] <= thresholds;
+      bound_low_1[group] <= bound_low;
+      bound_high_1[group] <= bound_high;
+    end
   end
 
   // STAGE 2
@@ -99,10 +109,10 @@ module stg_slicer
         .BOUND_W(BOUND_W)
     ) u_lane (
         .sample(sample_1[k]),
-        .refs(refs_1),
-        .thresholds(thresholds_1),
-        .bound_low(bound_low_1),
-        .bound_high(bound_high_1),
+        .refs(refs_1[k/GROUP_LANES]),
+        .thresholds(thresholds_1[k/GROUP_LANES]),
+        .bound_low(bound_low_1[k/GROUP_LANES]),
+        .bound_high(bound_high_1[k/GROUP_LANES]),
         .decision(step[k]),
         .error(step_error[k]),
         .flag(step_flag[k])
@@ -153,25 +163,32 @@ module stg_slicer
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       previous_valid <= 1'b0;
-      carry <= '0;
       out_dec.valid <= 1'b0;
       out_dec.tag <= 1'b0;
     end else begin
       previous_valid <= valid_2;
-      // The copies keep the fanout of each carry register to 16 lanes
-      for (int copy = 0; copy < CARRY_COPIES; copy++) begin
-        carry[copy] <= valid_2 ? decision_2[LANES-1][carry[CARRY_COPIES-1]] : '0;
-      end
       out_dec.valid <= valid_2 && previous_valid;
-      out_dec.tag   <= tag_2;
+      out_dec.tag <= tag_2;
+    end
+  end
+
+  // Carry copies, kept apart like the stage 1 copies
+  (* keep *)
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      carry <= '0;
+    end else begin
+      for (int group = 0; group < LANE_GROUPS; group++) begin
+        carry[group] <= valid_2 ? decision_2[LANES-1][carry[LANE_GROUPS-1]] : '0;
+      end
     end
   end
 
   always_ff @(posedge clk_dsp) begin
     for (int k = 0; k < LANES; k++) begin
-      out_dec.sym[k]  <= decision_2[k][carry[k/16]];
-      out_dec.err[k]  <= error_2[k][carry[k/16]];
-      out_dec.flag[k] <= flag_2[k][carry[k/16]];
+      out_dec.sym[k]  <= decision_2[k][carry[k/GROUP_LANES]];
+      out_dec.err[k]  <= error_2[k][carry[k/GROUP_LANES]];
+      out_dec.flag[k] <= flag_2[k][carry[k/GROUP_LANES]];
     end
   end
 
