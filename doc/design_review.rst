@@ -66,10 +66,10 @@ First review
        blocks.
      - ``make test``: ``lr32_mlse_precode_noise_lr``, ``lr160_mlse_precode_noise_lr``
        (precoding and the MLSE on, noise of 3.25 codes rms, 320,000 symbols). At 32 lanes
-       474 symbols are wrong and 322 of them carry the flag, 156 only through the previous
+       476 symbols are wrong and 350 of them carry the flag, 170 only through the previous
        symbol's flag (4 of these across a block boundary). At 160 lanes 448 are wrong, 324
        flagged and 154 flagged through the previous symbol (2 across a boundary). The wrong
-       symbols without a flag (152 and 124) all follow MLSE decisions that were not flagged
+       symbols without a flag (126 and 124) all follow MLSE decisions that were not flagged
        themselves, which the threshold rule allows at the default ``mlse_rel_thr`` of 8.
        ``rx_reliability`` follows the OR rule on every symbol and equals the reference
        model on every cycle. The decode checker also recomputes the rule on every cycle of
@@ -446,12 +446,12 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 84
    * - M39
      - ``stg_seq``
-     - not run (no bench time left)
-     - 
+     - killed by ``sr32_seq_los_sr``
+     - 706
    * - M40
      - ``stg_seq``
-     - not run (no bench time left)
-     - 
+     - killed by ``sr32_seq_los_sr``
+     - 818
    * - M41
      - ``stg_seq``
      - killed by ``sr32_seq_los_sr``
