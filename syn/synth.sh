@@ -11,8 +11,8 @@ macro_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 keep=$(grep -v "^#" syn/keep.txt | tr '\n' ' ')
 status=0
 
-# Every step runs under an address space limit (SYNTH_VMEM_KB, 16 GB unless given, which LR timing at 160 lanes needs); runtime
-# and peak memory come from time
+# Every step runs under an address space limit (SYNTH_VMEM_KB, 16 GB unless given, which LR
+# timing at 160 lanes needs); runtime and peak memory come from time
 ulimit -v "${SYNTH_VMEM_KB:-16777216}"
 measure() {
   local log=$1
