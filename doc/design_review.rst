@@ -239,8 +239,8 @@ Review of the clock recovery revision
        the frequency aid and loss of lock.
      - ``make test``: ``sr160_cdr_sr_slip``, ``lr160_cdr_lr_slip`` (the channel phase
        moves by one UI in each direction in the tracking gear). Each move gives one slip of
-       the right direction and ends lock; they wait for the reference model, see the known
-       failures. ``cdr_*32_slip`` and ``cdr_*160_slip`` in the clock-recovery unit
+       the right direction and ends lock, and the reference model agrees on every cycle.
+       ``cdr_*32_slip`` and ``cdr_*160_slip`` in the clock-recovery unit
        testbench also require lock again in the tracking gear within four windows
    * - DR-15
      - high
@@ -258,14 +258,14 @@ Review of the clock recovery revision
        partner that returns 2 dB weaker leaves the eye closed and re-acquisition fails.
      - Loss of signal returns to waiting for the signal, then the AGC, then acquisition
        with the frozen taps; timers, ``f`` and a ramp hold while the signal is away.
-     - partly: ``make test``: ``sr160_seq_los_sr``, ``lr160_seq_los_lr`` (signal lost halfway
+     - ``make test``: ``sr160_seq_los_sr``, ``lr160_seq_los_lr`` (signal lost halfway
        through FFE and again in TRACK, returning 2 dB weaker each time). Snapshots show
        WAIT_SIGNAL and then AGC, the taps and levels are unchanged until the loop locks again,
        the gain rises and the link is back in TRACK with error-free PRBS31, 20,576 (SR) and
-       22,880 (LR) cycles from signal detect after the loss in FFE and 2,464 after the loss in
-       TRACK. The LR test failed on the reference-model comparison before the model's ACQUIRE
-       and REACQUIRE waited for the edge after their commit is done, and has not been rerun
-       since. ``sr32_seq_los_sr`` passes and agrees with the model on every cycle.
+       19,680 (LR) cycles from signal detect after the loss in FFE and 2,464 after the loss in
+       TRACK, with the reference model agreeing on every cycle. ``f`` holding without the
+       signal is checked by ``cdr_*_hold`` in the clock-recovery unit testbench; no test drops
+       the signal during an escape ramp. ``sr32_seq_los_sr`` passes and agrees with the model on every cycle.
        ``lr32_seq_los_lr`` agrees with the model but ends in FAIL after the loss in FFE (see the
        known failures)
    * - DR-17
