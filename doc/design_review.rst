@@ -366,12 +366,12 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 
    * - M18
      - ``stg_slicer``
-     - killed by ``sr32_sr_prbs31``
-     - 536
+     - killed by ``cdr_sr32_acquire_0ppm``
+     - 104
    * - M19
      - ``stg_slicer``
-     - killed by ``sr32_sr_prbs31``
-     - 381
+     - killed by ``cdr_sr32_acquire_0ppm``
+     - 106
    * - M20
      - ``stg_cdr``
      - killed by ``cdr_sr32_acquire_0ppm``
