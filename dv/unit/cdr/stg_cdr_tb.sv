@@ -400,8 +400,8 @@ module stg_cdr_tb;
     approach = 0;
     while (int'(pi_code) != start_code) begin
       if (approach == MANUAL_APPROACH_MAX) begin
-        fail($sformatf("manual mode: pi_code %0d, not %0d, after %0d cycles", pi_code, start_code,
-                       approach));
+        fail($sformatf(
+             "manual mode: pi_code %0d, not %0d, after %0d cycles", pi_code, start_code, approach));
         break;
       end
       wait_cycles(1);
@@ -675,9 +675,17 @@ module stg_cdr_tb;
     longint sink_before = sink.slips;
     longint late_before = slips_late_seen;
     longint early_before = slips_early_seen;
+    longint waited = 0;
     watch_start();
-    while (windows_seen < windows) wait_cycles(1);
+    // One window is LOCK_BLOCKS blocks of data; allow twice that and one window more
+    while (windows_seen < windows && waited < longint'(2 * windows + 1) * LOCK_BLOCKS) begin
+      wait_cycles(1);
+      waited++;
+    end
     window_watch = 1'b0;
+    expect_that(
+        windows_seen == windows, $sformatf(
+        "%s: %0d of %0d lock windows judged in %0d cycles", label, windows_seen, windows, waited));
     $display(
         "%s: %0d windows, mean up to %0d, drift up to %0d, closed up to %0d, %0d windows with slips, lock low on %0d cycles, slips %0d late %0d early, sink slips %0d",
         label, windows_seen, mean_max, drift_max, closed_max, windows_slipped, lock_falls,
