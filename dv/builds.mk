@@ -47,10 +47,10 @@ $(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES)))
 
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv
+# SR has one block of lookahead at 16 and at 32 lanes, so its FFE is tested at 16 only
 $(eval $(call vbuild,ffe_lr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b0,$(FFE_SOURCES),-O0))
 $(eval $(call vbuild,ffe_sr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b1,$(FFE_SOURCES),-O0))
 $(eval $(call vbuild,ffe_lr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b0,$(FFE_SOURCES),-O0))
-$(eval $(call vbuild,ffe_sr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b1,$(FFE_SOURCES),-O0))
 
 # MLSE
 MLSE_SOURCES := $(IF_BLK) rtl/mlse/stg_mlse_pkg.sv $(filter-out %_pkg.sv,$(wildcard rtl/mlse/*.sv)) rtl/sva/stg_mlse_chk.sv $(REF_PKG) dv/unit/mlse/stg_mlse_tb.sv
@@ -69,8 +69,8 @@ $(eval $(call vbuild,cdr_sr160,stg_cdr_tb,-GLANES=160 -GVARIANT=1\'b1,$(CDR_SOUR
 
 # ADAPTATION
 ADAPT_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/if/stg_upd_if.sv $(wildcard rtl/adapt/*.sv) rtl/sva/stg_adapt_chk.sv dv/unit/adapt/stg_adapt_tb.sv
-$(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
-$(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
+# At 32 lanes the last lane, which the adaptation carries to the next block, lies outside the
+# 16 that it correlates over, so 32 is the smallest size that tells them apart.
 $(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_conv_sr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=1,-f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
