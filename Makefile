@@ -25,7 +25,7 @@ VFLAGS := --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial 
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE -Wno-IMPURE \
 	--error-limit 20
 
-.PHONY: all lint elab test mutants timing synth clean
+.PHONY: all lint elab test coverage formal bench-times mutants timing synth clean
 
 all: lint elab test
 
@@ -100,6 +100,23 @@ $(foreach group,$(TEST_GROUPS),$(eval $(call test_group,$(group))))
 
 .PHONY: FORCE
 FORCE:
+
+# COVERAGE of the runs of the last make test, which builds every bench with it
+coverage:
+	BUILD=$(BUILD) python3 dv/coverage.py
+
+bench-times:
+	@BUILD=$(BUILD) python3 dv/bench_times.py
+
+# FORMAL
+# The proofs have their own makefile. Without it make formal fails, and so does CI.
+ifneq ($(wildcard dv/formal/formal.mk),)
+include dv/formal/formal.mk
+else
+formal:
+	@echo "formal: dv/formal/formal.mk is missing"
+	@false
+endif
 
 # MUTANTS (deliberate test bugs, applied to copies)
 mutants:

@@ -8,7 +8,7 @@
 define vbuild
 $(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/times
-	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@touch $$@
 
 $(BUILD)/$(1)/V$(2): $(BUILD)/$(1)/V$(2).mk
@@ -19,6 +19,11 @@ BENCHES += $(BUILD)/$(1)/V$(2)
 endef
 
 TIMED = /usr/bin/time -f '%e %U %S'
+
+# Line, branch and cover-point counts of every run, read by make coverage. A mutant copy
+# builds without them.
+COVERAGE ?= 1
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 
 # C++ optimisation of the model code. The run-once initial code always builds at -O0.
 # Benches whose tests take seconds build all their code at -O0, because the compile costs far

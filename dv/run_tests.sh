@@ -8,7 +8,7 @@ set -u
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
 list=dv/tests.list
-mkdir -p "$build/logs" "$build/results" "$build/times"
+mkdir -p "$build/logs" "$build/results" "$build/coverage" "$build/times"
 
 # Lines "name binary arguments" of the selected tests, largest binary first
 select_tests() {
@@ -29,12 +29,12 @@ run_one() {
   shift 2
   local log="$BUILD_DIR/logs/$name.log" result status
   set -- "${@//@BUILD@/$BUILD_DIR}"
-  rm -f "$BUILD_DIR/results/$name"
+  rm -f "$BUILD_DIR/results/$name" "$BUILD_DIR/coverage/$name.dat"
   if [ ! -x "$BUILD_DIR/$binary" ]; then
     result="FAIL $name (missing binary $binary)"
   else
     /usr/bin/time -f '%e %U %S' -o "$BUILD_DIR/times/$name.run" timeout -k 10 "$TEST_TIMEOUT" \
-      "$BUILD_DIR/$binary" "$@" >"$log" 2>&1
+      "$BUILD_DIR/$binary" "$@" "+verilator+coverage+file+$BUILD_DIR/coverage/$name.dat" >"$log" 2>&1
     status=$?
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
       result="FAIL $name (time-out after $TEST_TIMEOUT s, see $log)"
