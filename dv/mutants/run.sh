@@ -54,8 +54,9 @@ run_row() {
       verdict="NOT-RUN (no test $test)"
       break
     fi
-    # A mutant runs a few short tests, so the C++ compile dominates and is done at -O0
-    if ! make -C "$copy" BUILD=build CXX_OPT=-O0 "build/$binary" >>"$copy/build.log" 2>&1; then
+    # A mutant runs a few short tests, so the C++ compile dominates and is done at -O0, and
+    # without coverage
+    if ! make -C "$copy" BUILD=build CXX_OPT=-O0 COVERAGE=0 "build/$binary" >>"$copy/build.log" 2>&1; then
       verdict="NOT-RUN (build error, see $copy/build.log)"
       break
     fi
