@@ -4,16 +4,19 @@
 # $(call vbuild,name,top module,parameters,sources[,C++ optimisation])
 # Verilation and the C++ compile are separate rules so that the compile joins the jobserver
 # of the calling make and every bench shares the same job slots. Both steps leave their wall
-# and CPU seconds in the times folder for the bench table of the README.
+# and CPU seconds in the times folder for the bench table of the README. The precompiled
+# headers (about 100 MB each, two a bench) and the objects are removed after the link, so
+# that a full build fits on a small disk.
 define vbuild
-$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
+$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/tb/stg_main.cpp dv/builds.mk
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/times
-	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -Idv/ref --top-module $(2) $(3) $(4) dv/tb/stg_main.cpp -CFLAGS -DSTG_TOP=V$(2) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@touch $$@
 
 $(BUILD)/$(1)/V$(2): $(BUILD)/$(1)/V$(2).mk
 	@mkdir -p $(BUILD)/times
 	+$(TIMED) -o $(BUILD)/times/$(1).compile $(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	@rm -f $(BUILD)/$(1)/*.gch $(BUILD)/$(1)/*.o $(BUILD)/$(1)/*.a
 
 BENCHES += $(BUILD)/$(1)/V$(2)
 endef
