@@ -1,5 +1,8 @@
 // Simulation main of every bench, which keeps the coverage of a failing run.
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #define STG_STRING(text) #text
 #define STG_HEADER(top) STG_STRING(top.h)
@@ -22,7 +25,9 @@ int main(int argc, char** argv) {
   }
   top->final();
 
+#if VM_COVERAGE
   context->coveragep()->write();
+#endif
   context->statsPrintSummary();
   return context->gotError() ? 1 : 0;
 }
