@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Prints the Verilation, compile and run seconds, wall and CPU, of every bench of the last build."""
+"""Prints the longest generated function (lines) and the Verilation, compile and run seconds,
+wall and CPU, of every bench of the last build."""
 import glob, os
 
 build = os.environ.get("BUILD", "build")
@@ -13,13 +14,27 @@ def seconds(path):
         return None
 
 
+# Lines of the longest function that Verilator generated for a bench
+def longest_function(bench):
+    longest = 0
+    for path in glob.glob(f"{build}/{bench}/*.cpp"):
+        start = None
+        for number, line in enumerate(open(path, errors="replace")):
+            if start is None and line[:1].isalpha() and line.rstrip().endswith("{"):
+                start = number
+            elif start is not None and line.startswith("}"):
+                longest = max(longest, number - start)
+                start = None
+    return longest
+
+
 tests = {}
 for line in open("dv/tests.list"):
     if line.strip() and not line.lstrip().startswith("#"):
         name, binary = line.split()[1:3]
         tests.setdefault(binary.split("/")[0], []).append(name)
 
-print(f"{'bench':16s} {'verilate':>13s} {'compile':>13s} {'tests':>5s} {'runs':>13s}  longest run (CPU s)")
+print(f"{'bench':16s} {'function':>8s} {'verilate':>13s} {'compile':>13s} {'tests':>5s} {'runs':>13s}  longest run (CPU s)")
 totals = [0.0] * 6
 for path in sorted(glob.glob(f"{build}/times/*.verilate")):
     bench = os.path.basename(path)[: -len(".verilate")]
@@ -31,6 +46,6 @@ for path in sorted(glob.glob(f"{build}/times/*.verilate")):
     longest = max(runs, key=lambda name: runs[name][1], default="-")
     row = [*verilate, *compile_, *run]
     totals = [a + b for a, b in zip(totals, row)]
-    print(f"{bench:16s} {row[0]:6.0f} {row[1]:6.0f} {row[2]:6.0f} {row[3]:6.0f} {len(runs):5d} {row[4]:6.0f} {row[5]:6.0f}"
-          f"  {longest} ({runs[longest][1]:.0f})" if runs else f"{bench:16s} {row[0]:6.0f} {row[1]:6.0f} {row[2]:6.0f} {row[3]:6.0f}     0")
+    print(f"{bench:16s} {longest_function(bench):8d} {row[0]:6.0f} {row[1]:6.0f} {row[2]:6.0f} {row[3]:6.0f} {len(runs):5d} {row[4]:6.0f} {row[5]:6.0f}"
+          + (f"  {longest} ({runs[longest][1]:.0f})" if runs else ""))
 print("CPU minutes: Verilation {:.1f}, compile {:.1f}, runs {:.1f}".format(totals[1] / 60, totals[3] / 60, totals[5] / 60))
