@@ -8,7 +8,7 @@
 # headers (about 100 MB each, two a bench) and the objects are removed after the link, so
 # that a full build fits on a small disk.
 define vbuild
-$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/tb/stg_main.cpp dv/builds.mk
+$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/tb/stg_main.cpp dv/coverage.vlt dv/builds.mk
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/times
 	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -Idv/ref --top-module $(2) $(3) $(4) dv/tb/stg_main.cpp -CFLAGS -DSTG_TOP=V$(2) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@touch $$@
@@ -26,7 +26,7 @@ TIMED = /usr/bin/time -f '%e %U %S'
 # Line, branch and cover-point counts of every run, read by make coverage. A mutant copy
 # builds without them.
 COVERAGE ?= 1
-COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
 
 # C++ optimisation of the model code. The run-once initial code always builds at -O0.
 # Benches whose tests take seconds build all their code at -O0, because the compile costs far

@@ -282,6 +282,7 @@ module stg_top_tb;
   // EXPECTED OUTPUT OF THE DIRECT SOURCE
 
   function automatic rx_block_t direct_expected(longint block);
+    /*verilator no_inline_task*/
     rx_block_t expected;
     int previous = direct_symbols[block-1][LANES-1];
     for (int lane = 0; lane < LANES; lane++) begin
@@ -298,6 +299,7 @@ module stg_top_tb;
 
   // Latency of the output block, -1 when no input block matches, -2 when several do
   function automatic int find_latency();
+    /*verilator no_inline_task*/
     int found = -1;
     for (int latency = 1; latency <= LATENCY_SEARCH; latency++) begin
       longint block = cycle - latency + 1;
