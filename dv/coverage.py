@@ -87,8 +87,9 @@ for variant, paths in runs.items():
         totals = [a + b for a, b in zip(totals, row)]
         print(f"  {file:40s} lines {row[0]:5d}/{row[1]:<5d} {percent(*row[:2]):5.1f}%  branches {row[2]:5d}/{row[3]:<5d} {percent(*row[2:]):5.1f}%")
     print(f"  {'total':40s} lines {totals[0]:5d}/{totals[1]:<5d} {percent(*totals[:2]):5.1f}%  branches {totals[2]:5d}/{totals[3]:<5d} {percent(*totals[2:]):5.1f}%")
+    # Every shipped module has points, unless all of it is excluded; packages and interfaces need none
     missing = shipped - set(files) - {f for f, first, last in exclusions if first == 0}
-    errors += [f"{variant}: no coverage points in {file}" for file in sorted(missing) if not file.startswith(("rtl/pkg/", "rtl/if/"))]
+    errors += [f"{variant}: no coverage points in {file}" for file in sorted(missing) if re.search(r"^module\b", open(file).read(), re.M)]
     for label, hit, total in (("lines", *totals[:2]), ("branches", *totals[2:])):
         if percent(hit, total) < LIMIT:
             errors.append(f"{variant}: {percent(hit, total):.1f}% of {label}, under {LIMIT:.0f}%")
