@@ -17,12 +17,15 @@ RTL_SR := rtl/stg_pam4rx_sr.f
 RTL_FILES := $(shell cat $(RTL_LR) $(RTL_SR) rtl/sva_lr.f | sort -u)
 DV_FILES := $(wildcard dv/tb/*.sv dv/ref/*.sv dv/ref/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/top/*.sv dv/top/*.svh)
 
-VFLAGS := --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial unique \
+# The test tasks of the benches are kept out of line (no_inline_task), so that a test program
+# does not become one coroutine of several hundred thousand lines. They use the variables of
+# their bench, which Verilator reports as IMPURE.
+VFLAGS := --cc --exe --timing --assert -O2 --x-assign unique --x-initial unique \
 	--output-split 20000 --output-split-cfuncs 2000 \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE -Wno-IMPURE \
 	--error-limit 20
 
-.PHONY: all lint elab test mutants timing synth clean
+.PHONY: all lint elab test coverage formal bench-times mutants timing synth clean
 
 all: lint elab test
 
@@ -97,6 +100,23 @@ $(foreach group,$(TEST_GROUPS),$(eval $(call test_group,$(group))))
 
 .PHONY: FORCE
 FORCE:
+
+# COVERAGE of the runs of the last make test, which builds every bench with it
+coverage:
+	BUILD=$(BUILD) python3 dv/coverage.py
+
+bench-times:
+	@BUILD=$(BUILD) python3 dv/bench_times.py
+
+# FORMAL
+# The proofs have their own makefile. Without it make formal fails, and so does CI.
+ifneq ($(wildcard dv/formal/formal.mk),)
+include dv/formal/formal.mk
+else
+formal:
+	@echo "formal: dv/formal/formal.mk is missing"
+	@false
+endif
 
 # MUTANTS (deliberate test bugs, applied to copies)
 mutants:

@@ -3,18 +3,30 @@
 # BUILD RULE
 # $(call vbuild,name,top module,parameters,sources[,C++ optimisation])
 # Verilation and the C++ compile are separate rules so that the compile joins the jobserver
-# of the calling make and every bench shares the same job slots.
+# of the calling make and every bench shares the same job slots. Both steps leave their wall
+# and CPU seconds in the times folder for the bench table of the README. The precompiled
+# headers (about 100 MB each, two a bench) and the objects are removed after the link, so
+# that a full build fits on a small disk.
 define vbuild
-$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
-	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VFLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/tb/stg_main.cpp dv/coverage.vlt dv/builds.mk
+	@mkdir -p $(BUILD)/$(1) $(BUILD)/times
+	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -Idv/ref --top-module $(2) $(3) $(4) dv/tb/stg_main.cpp -CFLAGS -DSTG_TOP=V$(2) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@touch $$@
 
 $(BUILD)/$(1)/V$(2): $(BUILD)/$(1)/V$(2).mk
-	+$(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) $$(call huge_at_o0,$(BUILD)/$(1),V$(2)) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	@mkdir -p $(BUILD)/times
+	+$(TIMED) -o $(BUILD)/times/$(1).compile $(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	@rm -f $(BUILD)/$(1)/*.gch $(BUILD)/$(1)/*.o $(BUILD)/$(1)/*.a
 
 BENCHES += $(BUILD)/$(1)/V$(2)
 endef
+
+TIMED = /usr/bin/time -f '%e %U %S'
+
+# Line, branch and cover-point counts of every run, read by make coverage. A mutant copy
+# builds without them.
+COVERAGE ?= 1
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
 
 # C++ optimisation of the model code. The run-once initial code always builds at -O0.
 # Benches whose tests take seconds build all their code at -O0, because the compile costs far
@@ -22,19 +34,6 @@ endef
 # -O1, and its six tests then take 3.8 s.
 cxx_opt = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 CXX_OPT ?= -O1
-
-# A file that defines a testbench or assertion-sampling function of more than 50,000 lines
-# builds at -O0. The inlined test tasks and the postponed-region sampling of every assertion
-# operand make such functions; gcc needs about ten minutes for one at -O1 and 40 s at -O0,
-# and the 160-lane latency test ran as fast either way. The per-cycle model code keeps
-# OPT_FAST. Expanded at recipe time, after Verilation.
-HUGE_COLD := ^(VL_ATTR_COLD )?void [A-Za-z0-9_]*(___eval_postponed|____VbeforeTrig_|___eval_initial__)
-huge_files = $(notdir $(shell awk '/^(VL_ATTR_COLD )?void / {cold = /$(HUGE_COLD)/; start = FNR} /^}/ && cold && FNR - start > 50000 {print FILENAME; nextfile}' $(1)/*.cpp))
-huge_at_o0 = $(foreach file,$(call huge_files,$(1)),'--eval=$(file:.cpp=.o): private override OPT_FAST = -O0' '--eval=$(file:.cpp=.o): private override VK_PCH_I_FAST = -include $(2)__pch.h' '--eval=$(file:.cpp=.o): private override OBJCACHE = $(HUGE_LOCK)')
-
-# Only one such file compiles at a time. gcc holds about 6 GB for one, and two at once ran a
-# 24 GB machine out of memory.
-HUGE_LOCK = flock $(abspath $(BUILD))/huge.lock
 
 TB_PKG := dv/tb/stg_tb_pkg.sv dv/tb/stg_apb_if.sv
 REG_WORDS_PKG := dv/tb/stg_reg_words_pkg.sv
@@ -56,10 +55,10 @@ $(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES)))
 
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv
+# SR has one block of lookahead at 16 and at 32 lanes, so its FFE is tested at 16 only
 $(eval $(call vbuild,ffe_lr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b0,$(FFE_SOURCES),-O0))
 $(eval $(call vbuild,ffe_sr16,stg_ffe_tb,-GLANES=16 -GVARIANT=1\'b1,$(FFE_SOURCES),-O0))
 $(eval $(call vbuild,ffe_lr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b0,$(FFE_SOURCES),-O0))
-$(eval $(call vbuild,ffe_sr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b1,$(FFE_SOURCES),-O0))
 
 # MLSE
 MLSE_SOURCES := $(IF_BLK) rtl/mlse/stg_mlse_pkg.sv $(filter-out %_pkg.sv,$(wildcard rtl/mlse/*.sv)) rtl/sva/stg_mlse_chk.sv $(REF_PKG) dv/unit/mlse/stg_mlse_tb.sv
@@ -78,8 +77,8 @@ $(eval $(call vbuild,cdr_sr160,stg_cdr_tb,-GLANES=160 -GVARIANT=1\'b1,$(CDR_SOUR
 
 # ADAPTATION
 ADAPT_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/if/stg_upd_if.sv $(wildcard rtl/adapt/*.sv) rtl/sva/stg_adapt_chk.sv dv/unit/adapt/stg_adapt_tb.sv
-$(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
-$(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
+# At 32 lanes the last lane, which the adaptation carries to the next block, lies outside the
+# 16 that it correlates over, so 32 is the smallest size that tells them apart.
 $(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_conv_sr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=1,-f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
