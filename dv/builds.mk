@@ -63,6 +63,7 @@ $(eval $(call vbuild,ffe_sr32,stg_ffe_tb,-GLANES=32 -GVARIANT=1\'b1,$(FFE_SOURCE
 
 # MLSE
 MLSE_SOURCES := $(IF_BLK) rtl/mlse/stg_mlse_pkg.sv $(filter-out %_pkg.sv,$(wildcard rtl/mlse/*.sv)) rtl/sva/stg_mlse_chk.sv $(REF_PKG) dv/unit/mlse/stg_mlse_tb.sv
+MLSE_SOURCES += rtl/sva/stg_mlse_cov.sv
 $(eval $(call vbuild,mlse16,stg_mlse_tb,-GLANES=16,$(MLSE_SOURCES),-O0))
 $(eval $(call vbuild,mlse32,stg_mlse_tb,-GLANES=32,$(MLSE_SOURCES),-O0))
 
@@ -71,6 +72,7 @@ CDR_SOURCES := rtl/pkg/stg_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/trim/*.
 	rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv $(wildcard rtl/slicer/*.sv) $(wildcard rtl/cdr/*.sv) \
 	rtl/sva/stg_trim_chk.sv rtl/sva/stg_ffe_chk.sv rtl/sva/stg_slicer_chk.sv rtl/sva/stg_cdr_chk.sv \
 	$(TB_PKG) dv/unit/cdr/stg_cdr_tb.sv
+CDR_SOURCES += rtl/sva/stg_cdr_cov.sv
 $(eval $(call vbuild,cdr_lr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b0,$(CDR_SOURCES)))
 $(eval $(call vbuild,cdr_sr32,stg_cdr_tb,-GLANES=32 -GVARIANT=1\'b1,$(CDR_SOURCES)))
 $(eval $(call vbuild,cdr_lr160,stg_cdr_tb,-GLANES=160 -GVARIANT=1\'b0,$(CDR_SOURCES)))
@@ -78,6 +80,7 @@ $(eval $(call vbuild,cdr_sr160,stg_cdr_tb,-GLANES=160 -GVARIANT=1\'b1,$(CDR_SOUR
 
 # ADAPTATION
 ADAPT_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/if/stg_upd_if.sv $(wildcard rtl/adapt/*.sv) rtl/sva/stg_adapt_chk.sv dv/unit/adapt/stg_adapt_tb.sv
+ADAPT_SOURCES += rtl/sva/stg_adapt_cov.sv
 $(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_sr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
@@ -88,6 +91,7 @@ $(eval $(call vbuild,adapt_conv_lr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=0,-f
 # MONITORS
 MON_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/common/stg_ram_1r1w.sv $(wildcard rtl/mon/*.sv) \
 	rtl/sva/stg_snr_chk.sv rtl/sva/stg_hist_chk.sv rtl/sva/stg_prbs_chk.sv dv/unit/mon/stg_monitor_tb.sv
+MON_SOURCES += rtl/sva/stg_hist_cov.sv rtl/sva/stg_prbs_cov.sv
 $(eval $(call vbuild,mon32,stg_monitor_tb,-GLANES=32,$(MON_SOURCES)))
 $(eval $(call vbuild,mon160,stg_monitor_tb,-GLANES=160,$(MON_SOURCES)))
 

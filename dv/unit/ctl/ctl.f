@@ -16,6 +16,8 @@ rtl/regs/stg_commit_ctrl.sv
 rtl/regs/stg_dsp_cmd.sv
 rtl/sva/stg_apb_regs_chk.sv
 rtl/sva/stg_commit_ctrl_chk.sv
+rtl/sva/stg_apb_regs_cov.sv
+rtl/sva/stg_commit_ctrl_cov.sv
 dv/tb/stg_apb_if.sv
 dv/tb/stg_reg_words_pkg.sv
 dv/unit/ctl/stg_ctl_tb_pkg.sv
