@@ -495,6 +495,54 @@ task automatic test_seq_reset(variant_e variant);
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
 endtask
 
+// START with a COEF commit granted and waiting for its flip, which the long epoch puts well
+// after the start; the commit is raised just after an epoch boundary
+task automatic seq_start_aborts(string step);
+  logic   [31:0] status;
+  longint        boundary = last_flip_edge;
+  longint        flips;
+  int            kept_bank = active_bank;
+  while (boundary <= cycle) boundary += longint'(1) << INSERVICE_LONG_EPOCH;
+  wait_until(boundary + 8);
+  boundary += longint'(1) << INSERVICE_LONG_EPOCH;
+  flips = flips_seen;
+  raw_commit(groups(1, 0, 0, 0, 0), free_bank());
+  reg_read(REG_COMMIT_STATUS, status);
+  expect_that(status[0], $sformatf("%s: the COEF commit is in flight", step));
+  seq_start();
+  wait_commit_end(longint'(1) << INSERVICE_LONG_EPOCH, status);
+  expect_that(status[2:1] == RESULT_ABORTED, $sformatf(
+              "%s: commit ended with %0d, aborted expected", step, status[2:1]));
+  expect_that(cycle < boundary && flips_seen == flips, $sformatf(
+              "%s: ended before its flip was due, without a flip", step));
+  expect_that(
+      status[3] && status[4] == 1'(kept_bank) && status[7:6] == 2'b00, $sformatf(
+      "%s: active bank %0d (valid %0d) kept and both banks unlocked", step, status[4], status[3]));
+  seq_wait_state(SEQ_WAIT_SIGNAL, 64, step);
+endtask
+
+// A software commit waiting for its flip is aborted when START leaves IDLE and when it
+// leaves FAIL
+task automatic test_seq_abort_start(variant_e variant);
+  stg_taps_file taps = load_taps();
+  ctrl_grp_t    defaults = ctrl_default(VARIANT);
+  if (!needs(variant)) return;
+  watchdog_limit = 4 * int'(defaults.t_sigdet) + 16 * (1 << INSERVICE_LONG_EPOCH) + 20000;
+  seq_measure_target(taps);
+  seq_prepare(taps, 0, SHORT_FFE);
+  seq_watch();
+
+  // The second commit flips on a boundary of the long epoch, which later boundaries follow
+  ctrl_write(CTRL_EPOCH, 32'(INSERVICE_LONG_EPOCH));
+  commit_ok(groups(0, 0, 0, 0, 1), free_bank());
+  commit_ok(groups(0, 0, 0, 0, 1), free_bank());
+  seq_start_aborts("START in IDLE");
+  seq_wait_state(SEQ_FAIL, int'(defaults.t_sigdet) + 64, "no signal");
+  seq_start_aborts("START in FAIL");
+  $display("sequencer events: %0d fail, %0d aborts", model.seq.fail_events, model.seq.aborts);
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
 // DISPATCH
 
 task automatic run_seq_test(string name, output bit found);
@@ -510,6 +558,8 @@ task automatic run_seq_test(string name, output bit found);
     "seq_los_lr": test_seq_los(VARIANT_LR);
     "seq_fail_sr": test_seq_fail(VARIANT_SR);
     "seq_fail_lr": test_seq_fail(VARIANT_LR);
+    "seq_abort_start_sr": test_seq_abort_start(VARIANT_SR);
+    "seq_abort_start_lr": test_seq_abort_start(VARIANT_LR);
     "seq_reset_sr": test_seq_reset(VARIANT_SR);
     "seq_reset_lr": test_seq_reset(VARIANT_LR);
     default: found = 1'b0;

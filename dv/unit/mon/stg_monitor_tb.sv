@@ -484,15 +484,15 @@ module stg_monitor_tb;
       fail($sformatf("errors after CLEAR %0d, injected %0d", prbs_errors, injected));
   endtask
 
-  task automatic test_prbs_loss();
+  task automatic test_prbs_loss(int poly);
     int flips[$];
     int lost_at;
     int relocked_at;
-    ctrl.prbs_poly = 2'(2);
+    ctrl.prbs_poly = 2'(poly);
     ctrl.prbs_en   = 1;
     apply_ctrl();
-    model_poly = 2;
-    source_start(2, $urandom());
+    model_poly = poly;
+    source_start(poly, $urandom());
     lost_at = -1;
     relocked_at = -1;
     for (int block = 0; block < 200; block++) begin
@@ -728,7 +728,9 @@ module stg_monitor_tb;
       "prbs7": test_prbs(0);
       "prbs15": test_prbs(1);
       "prbs31": test_prbs(2);
-      "prbs_loss": test_prbs_loss();
+      "prbs_loss": test_prbs_loss(2);
+      "prbs7_loss": test_prbs_loss(0);
+      "prbs15_loss": test_prbs_loss(1);
       "hist_back_to_back": test_hist_back_to_back();
       "hist_reads": test_hist_reads();
       "hist_saturate": test_hist_saturate();
