@@ -95,8 +95,9 @@ First review
        and a waiting software commit is aborted when the sequencer changes state.
      - ``make test``: ``sr160_inservice_order_sr``, ``lr160_inservice_order_lr`` (a GEAR
        commit raised during re-acquisition, once while REACQUIRE's commit is pending and
-       once in its drain, flips one epoch after TRACK's commit and stays in force); the
-       assertions of ``stg_seq_chk`` in every top-level test
+       once in its drain, flips one epoch after TRACK's commit and stays in force), also
+       ``sr32_inservice_order_sr``; the assertions of ``stg_seq_chk`` in every top-level
+       test
    * - DR-8
      - high
      - Switching the CDR from manual code 40 to loop mode with ``theta`` at 0 steps the code
@@ -131,7 +132,8 @@ First review
        acquisition gain change and waiting for the reference model now); with 0.1 UI
        jitter at ±200 ppm the 160-lane clock-recovery unit testbench locks within 5,137
        cycles (``make test-cdr``: ``cdr_*160_acquire_*_sj``); bring-up within 2^15 cycles
-       is not yet covered
+       by ``*160_seq_bringup_*`` at 0 and ±200 ppm with 0.1 UI jitter and by
+       ``*32_seq_bringup_*`` (``make test``, worst 21,856 cycles in LR at 160 lanes)
    * - DR-12
      - medium
      - At LANES = 16 the LR FFE and the MLSE each exceed the 40,000 cells that the layout
@@ -192,10 +194,11 @@ Second review
        aborted, so the correction can never be applied.
      - Software commits are granted in fail as in idle, and one still waiting is aborted
        when a start command leaves fail.
-     - partly: ``make test``: ``sr160_seq_fail_sr``, ``lr160_seq_fail_lr`` (a CTRL commit in
-       fail is granted and done, and the next start uses its longer ``t_sigdet``); the abort of
-       a commit still waiting when a start leaves fail is checked only by the assertions of
-       ``stg_seq_chk``
+     - ``make test``: ``sr160_seq_fail_sr``, ``lr160_seq_fail_lr`` (a CTRL commit in
+       fail is granted and done, and the next start uses its longer ``t_sigdet``);
+       ``sr32_seq_abort_start_sr`` and ``lr32_seq_abort_start_lr`` (a COEF commit granted
+       and waiting for its flip ends as aborted, without a flip, when a start leaves idle
+       and when it leaves fail)
    * - SR-6
      - medium
      - On metric ties the per-symbol argmin of the MLSE mixes two tied paths into a sequence
@@ -223,12 +226,13 @@ Review of the clock recovery revision
        locked, and a commit granted in tracking can flip in the middle of re-acquisition.
      - Grant in idle, tracking and fail, and abort every software commit that has not
        flipped when the sequencer leaves one of these states, including a start from fail.
-     - ``make test``: ``sr160_inservice_abort_sr``, ``lr160_inservice_abort_lr`` (a COEF
-       commit granted in TRACK under a 2,048-cycle epoch ends as aborted when a forced slip
-       ends lock before its flip; re-acquisition flips only the two gear commits, and the
-       error rate after it shows the old taps); the assertions of ``stg_seq_chk``. The
-       adaptation engine is frozen in these tests, so the hold of adapted taps in REACQUIRE
-       is not observed
+     - ``make test``: ``sr160_inservice_abort_sr``, ``lr160_inservice_abort_lr``,
+       ``sr32_inservice_abort_sr`` (a COEF commit granted in TRACK under a 2,048-cycle
+       epoch ends as aborted when a forced slip ends lock before its flip; re-acquisition
+       flips only the two gear commits, and the error rate after it shows the old taps);
+       ``sr32_seq_abort_start_sr`` and ``lr32_seq_abort_start_lr`` (a start from idle and
+       from fail); the assertions of ``stg_seq_chk``. The adaptation engine is frozen in
+       these tests, so the hold of adapted taps in REACQUIRE is not observed
    * - DR-14
      - medium
      - Counting passages per open run misses a single slip while locked, because the run

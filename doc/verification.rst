@@ -1,0 +1,495 @@
+Verification plan
+=================
+
+Every requirement of the interface specification is checked in simulation by a test of
+``dv/tests.list``, by the concurrent assertions of the checkers bound into the RTL
+(``rtl/sva``), or by a proof. A test is named here by its name in the list. ``make test``
+runs them all, ``make test-<group>`` one group (``env``, ``ctl``, ``trim``, ``ffe``,
+``adapt``, ``mlse``, ``cdr``, ``mon``, ``ser``, ``top``) and ``BUILD=build
+dv/run_tests.sh <name>`` a single test once its bench is built.
+
+We rely on three kinds of check:
+
+* The reference model (``dv/ref``) runs next to the RTL in the top-level testbench and in
+  most unit testbenches and is compared on every cycle. Where a test says that the model
+  agrees, every output of the unit and every status field was equal on every cycle.
+* The checkers assert the invariants of each unit in every bench that contains it,
+  whatever the test does. A test that trips an assertion fails.
+* Cover points (``cover property``, labels starting with ``c_``) mark the cases that the
+  plan asks to see at least once. They live in the ``*_cov.sv`` modules of ``rtl/sva``,
+  which are bound like the checkers and listed in ``rtl/sva_lr.f``, ``rtl/sva_sr.f``, the
+  unit benches' sources in ``dv/builds.mk`` and ``dv/unit/ctl/ctl.f``. They count only in
+  a build with Verilator's ``--coverage-user``; each test then writes its coverage file
+  with ``+verilator+coverage+file+<file>``.
+
+Benches
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - contents
+     - lanes
+     - group
+   * - ``ctl_lr``, ``ctl_sr``
+     - register file and commit controller, with a sequencer port driven by the testbench
+     - 
+     - ``ctl``
+   * - ``trim16``
+     - input trim, offset tracking, AGC and signal detect
+     - 16
+     - ``trim``
+   * - ``ffe_lr16`` to ``ffe_sr32``
+     - FFE against the model's FFE
+     - 16, 32
+     - ``ffe``
+   * - ``mlse16``, ``mlse32``
+     - MLSE against the model's MLSE
+     - 16, 32
+     - ``mlse``
+   * - ``cdr_lr32`` to ``cdr_sr160``
+     - trim, FFE, slicer and clock recovery on a channel with drift and jitter
+     - 32, 160
+     - ``cdr``
+   * - ``adapt_lr16`` to ``adapt_sr32``; ``adapt_conv_*32``
+     - adaptation engine alone; the whole core converging from the preset or a cursor-only
+       FFE
+     - 16, 32
+     - ``adapt``
+   * - ``mon32``, ``mon160``
+     - SNR meter, histogram and PRBS checker
+     - 32, 160
+     - ``mon``
+   * - ``top_lr16``, ``top_lr32``, ``top_sr32``, ``top_lr160``, ``top_sr160``
+     - whole core with the channel, the APB driver, the sink and the reference model
+     - 16, 32, 160
+     - ``top``, ``ser``
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 40 24
+
+   * - requirement
+     - target
+     - tests
+     - cover points and assertions
+   * - data latency, fixed and equal in every mode (cursor position, tap count,
+       precoding, order options, MLSE on or off)
+     - LR at most 28, SR at most 14 cycles
+     - ``make test``: ``lr16_latency_lr``, ``lr32_latency_lr``, ``lr160_latency_lr``,
+       ``sr32_latency_sr``, ``sr160_latency_sr`` (every mode is swept and committed)
+     - ``a_tag_latency`` (trim, slicer, MLSE), ``a_mlse_tag`` (decode)
+   * - loop latency, ``adc_data`` to ``pi_code``
+     - at most 20 cycles
+     - the same tests
+     - 
+   * - LR symbol error rate against the floating-point model, 2,000,000 symbols at about
+       1e-4
+     - at most 1.5 times
+     - ``make test-ser``: ``ser_lr_open`` (fixed phase), ``ser_lr_p200_sj``,
+       ``ser_lr_m200_sj`` (loop mode, ±200 ppm, 0.1 UI SJ), ``ser_lr_adapt_p200_sj``,
+       ``ser_lr_adapt_m200_sj`` (the same with adapted taps)
+     - ``c_cdr_wrap_up``, ``c_cdr_wrap_down``
+   * - bring-up, signal detect to TRACK (``SNAP_BRINGUP``)
+     - at most 2^15 cycles
+     - ``make test``: ``sr160_seq_bringup_sr_0ppm``, ``sr160_seq_bringup_sr_p200``,
+       ``sr160_seq_bringup_sr_m200``, the three LR ones, ``sr32_seq_bringup_sr_0ppm``,
+       ``lr32_seq_bringup_lr_0ppm``
+     - ``c_seq_*`` of the bring-up path, ``c_irq_bringup_done_set``; ``a_timer_bound``
+   * - commit under traffic: no symbol slip
+     - zero
+     - ``sr160_inservice_commits_sr``, ``lr160_inservice_commits_lr`` (COEF bank swap, tap
+       count, gear shift, loop to manual and back, alpha, MLSE off and on), ``sr32_commits_sr``
+       and ``lr32_commits_lr`` (every group, noiseless), ``lr32_mlse_switch_lr``,
+       ``lr32_mlse_switch_lr_precode``, ``lr160_mlse_switch_lr_precode``
+     - ``c_commit_<kind>_in_track``, ``c_commit_seq_*``
+   * - commit under traffic: ``pi_code`` step
+     - at most one code beyond the frequency path
+     - the same tests, and every closed-loop test of the ``cdr`` group and of ``top``
+     - ``a_step_bound``, ``a_manual_step`` (``stg_cdr_chk``) on every cycle of every bench
+       with the clock recovery; ``c_cdr_gear_shift_locked``, ``c_cdr_gear_shift_ramp``
+   * - commit under traffic: errors of the next 1,000 cycles
+     - at most twice the steady state
+     - ``sr160_inservice_commits_sr``, ``lr160_inservice_commits_lr``,
+       ``sr32_adapt_shape_sr``, ``lr32_adapt_shape_lr``
+     - 
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - invariant
+     - tests
+     - assertions and cover points
+   * - after lock the output equals the transmitted symbols at one constant delay
+     - the sink of the top-level testbench, armed after lock in every closed-loop test,
+       fails on a change of delay: ``*160_cdr_*``, ``*_inservice_*``, ``*_seq_*``,
+       ``ser_*`` (no sink slip in 2,000,000 symbols); ``*160_cdr_*_slip`` check that a
+       forced slip ends lock
+     - ``c_cdr_gear_shift_locked``
+   * - no datapath cycle sees a mixed coefficient set
+     - ``ctl_*_commit_groups``, ``ctl_*_drain``, ``ctl_*_back_to_back``, ``ffe_*_alternate``,
+       ``mlse*_alternate``, ``*32_commits_*``, ``*_latency_*``; the reference model takes
+       only the flip edge from the RTL and processes every block with the set of its tag
+     - ``a_tag_latency`` (trim, slicer, MLSE), ``a_mlse_tag`` (decode), ``a_drain``,
+       ``a_working_stable``, ``a_update_coef_only``, ``a_tag_flip``, ``a_tag_flipped``
+       (commit controller); ``make formal``: ``commit``
+   * - adaptation never leaves its bounds
+     - ``adapt_*_rails``, ``sr32_adapt_bounds_sr``, ``lr32_adapt_bounds_lr``, and every
+       test that adapts
+     - the bound assertion of ``stg_adapt_chk`` on every update; ``c_adapt_clamp_low``,
+       ``c_adapt_clamp_high``, ``c_adapt_zero_tap``
+
+Formal
+------
+
+The proofs run with SymbiYosys under ``make formal``, one row per proof and task. The proof
+files (``dv/formal/*.sby`` and their ``*_fv.sv`` harnesses) and the target are not in this
+tree yet, so no status is given here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - property
+     - ``make formal`` row
+     - assertions
+   * - commit atomicity: a set changes only by the copy, the flip or an accepted update,
+       the flip moves every group of the mask on one edge, and the draining set is frozen
+     - ``commit``
+     - ``a_set0_atomic``, ``a_set1_atomic``, ``a_set_writers``, ``a_flip_whole``,
+       ``a_flip_epoch``, ``a_tag_flip``, ``a_in_tag``, ``a_age_drain``
+   * - equal path latency: the decode reads the slicer and the MLSE a fixed number of
+       cycles back, with precoding and the order options
+     - ``decode_lr``, ``decode_sr``
+     - ``a_valid``, ``a_data``, ``a_reliability``
+   * - phase-code step bound for any detector input, gear and ramp
+     - ``cdr_loop``
+     - ``a_step_bound``, ``a_manual_step``, ``a_pi_code``
+   * - sequencer progress: every timed state ends within its timer, and a sequencer
+       request is started within a drain
+     - ``seq``
+     - ``a_state_bound``, ``a_timer``, ``a_request_wait``, ``a_seq_runs``
+   * - four-phase handshakes and event crossing with either reset alone
+     - ``cdc_handshake``, ``cdc_done_served``
+     - ``a_req_rise_ready``, ``a_ack_rise_ready``, ``a_ack_once``, ``a_clear_once``
+
+The equal latency of the input, trim and FFE stages is not proved; the latency tests sweep
+every mode in simulation.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - case
+     - tests
+     - cover points
+   * - an adaptation update to a coefficient being committed, on the cycle before, on and
+       after the flip
+     - ``ctl_*_upd_flip``, ``adapt_*_flips``, ``sr32_adapt_flip_sr``, ``lr32_adapt_flip_lr``
+     - ``c_upd_before_flip_coef``, ``c_upd_on_flip_coef``, ``c_upd_after_flip_coef`` and
+       the ``_carry`` three (COEF not in the mask)
+   * - MLSE enable while a warm-up or lookahead overlap spans the flip
+     - ``lr32_mlse_switch_lr``, ``lr32_mlse_switch_lr_precode``,
+       ``lr160_mlse_switch_lr_precode``, ``lr160_inservice_commits_lr``
+     - ``c_mlse_on_lookahead_span``, ``c_mlse_on_warmup_span``,
+       ``c_mlse_off_lookahead_span``, ``c_mlse_off_warmup_span``
+   * - loss of signal in the middle of FFE convergence and in TRACK
+     - ``sr160_seq_los_sr``, ``lr160_seq_los_lr``, ``sr32_seq_los_sr``, ``lr32_seq_los_lr``
+       (known failure)
+     - ``c_seq_ffe_to_wait_signal``, ``c_seq_track_to_wait_signal``, ``c_irq_los_set``
+   * - a gear shift during a phase-code wrap at +200 ppm, and in the other direction
+     - ``sr160_cdr_sr_wrap``, ``lr160_cdr_lr_wrap`` (+200 ppm); ``cdr_*32_gear_ramp``
+     - ``c_cdr_gear_shift_wrap_up``, ``c_cdr_gear_shift_wrap_down``
+   * - a commit that completes with the configuration clock stopped, and a sequencer
+       commit requested while it is stopped
+     - ``ctl_*_pclk_stop_commit``, ``sr32_commits_sr``, ``lr32_commits_lr``,
+       ``sr160_inservice_pclk_sr``, ``lr160_inservice_pclk_lr``
+     - ``c_commit_flip_pclk_stopped``, ``c_commit_done_pclk_stopped``,
+       ``c_commit_seq_done_pclk_stopped``
+   * - each reset alone in mid-traffic, with an access in the first cycle after it
+     - ``sr32_reset_apb_sr``, ``sr32_reset_dsp_sr``, ``lr32_reset_apb_lr``,
+       ``lr32_reset_dsp_lr``, ``*32_mon_reset_*``, ``*160_seq_reset_*``,
+       ``lr32_seq_reset_lr``, ``ctl_*_apb_reset_*``, ``ctl_*_dsp_reset_*``
+     - ``c_reset_dsp_alone``, ``c_reset_dsp_first_block``, ``c_reset_dsp_first_access``,
+       ``c_reset_apb_alone``, ``c_reset_apb_first_access``
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - feature
+     - tests
+     - checker and cover points
+   * - register access, byte strobes, reset values, reserved bits
+     - ``ctl_*_reg_access``, ``ctl_*_random``, ``regs_header``
+     - ``stg_apb_regs_chk``
+   * - PSLVERR on every misuse
+     - ``ctl_*_pslverr``, ``ctl_*_back_to_back``, ``ctl_*_cmd``, ``ctl_*_hist``,
+       ``ctl_*_dsp_reset_*``
+     - ``c_pslverr_*`` (14 causes)
+   * - commits: groups, bank locking, copy, flip on an epoch boundary, drain, result
+     - ``ctl_*_commit_groups``, ``ctl_*_drain``, ``ctl_*_back_to_back``,
+       ``ctl_*_apb_reset_copy``, ``ctl_*_apb_reset_far_epoch``
+     - ``stg_commit_ctrl_chk``, ``stg_apb_regs_chk``; ``c_commit_cancel_apb_reset``,
+       ``c_commit_drain_apb_reset``
+   * - commits against the sequencer: grant, wait, abort
+     - ``ctl_*_seq_grant``, ``ctl_*_seq_abort``, ``ctl_*_seq_commit``,
+       ``*160_inservice_abort_*``, ``*160_inservice_order_*``, ``*160_seq_fail_*``
+     - ``stg_seq_chk``; ``c_commit_waits_in_*``, ``c_commit_abort_*``,
+       ``c_commit_seq_and_sw_same_cycle``, ``c_commit_<kind>_in_<state>``
+   * - in-reset flags and handshakes, each reset alone
+     - ``ctl_*_dsp_reset_done``, ``ctl_*_dsp_reset_mid``, ``ctl_*_dsp_reset_inflight``,
+       ``ctl_*_apb_reset_done``, ``ctl_*_apb_reset_mid``, ``*32_reset_*``
+     - ``stg_ctl_cdc_chk`` (unit bench); ``c_reset_*``
+   * - interrupts and events across a stopped ``pclk``
+     - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``*32_mon_irq_*``
+     - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``
+   * - commands and snapshot
+     - ``ctl_*_cmd``, ``ctl_*_snapshot``
+     - ``a_snapshot``
+   * - input trim, offset tracking by the mean, AGC, signal detect
+     - ``trim16_random``, ``*_offset_*``, ``*_agc_*``, ``*_sigdet_*``, ``cdr_*_agc_up``,
+       ``cdr_*_agc_down``, ``cdr_*_sigdet``
+     - ``stg_trim_chk``
+   * - FFE of every tap count and cursor position, invalid blocks, saturation
+     - ``ffe_*_shapes``, ``ffe_*_random``, ``ffe_*_invalid``, ``ffe_*_rails``,
+       ``ffe_*_alternate``, ``ffe_*_reset``
+     - ``stg_ffe_chk``
+   * - slicer and speculative DFE
+     - ``sr*_sr_prbs31``, ``lr*_lr_prbs31_slicer``, ``cdr_sr*``
+     - ``stg_slicer_chk``
+   * - MLSE, ties, block boundaries, reliability
+     - ``mlse*_random``, ``mlse*_channel``, ``mlse*_rails``, ``mlse*_long_run``,
+       ``mlse*_ties``, ``mlse*_tie_pairs``, ``mlse*_boundary``, ``mlse*_invalid``,
+       ``mlse*_thresholds``, ``mlse*_reset``, ``mlse*_reset_valid``, ``*_lr_prbs31_mlse``,
+       ``*_mlse_precode_noise_lr``, ``*_mlse_alpha_lr``
+     - ``stg_mlse_chk``; ``c_mlse_*``
+   * - decode: precoding, Gray, lane and bit order, invalid blocks
+     - ``*_valid_drop_*``, ``*_latency_*``, ``*_inservice_order_*``
+     - ``stg_decode_chk``
+   * - clock recovery: acquisition, escape, slips, hold, tracking under jitter
+     - ``cdr_*_acquire_*``, ``cdr_*_escape``, ``cdr_*_slip``, ``cdr_*_hold``,
+       ``cdr_*_track_jitter*``, ``cdr_*_track_gear``, ``*160_cdr_*``
+     - ``stg_cdr_chk``; ``c_cdr_*``
+   * - adaptation: order, correlation, leakage, holds, freeze, tags and flips, convergence
+     - ``adapt_*_random``, ``adapt_*_flips``, ``adapt_*_rails``, ``adapt_conv_*``,
+       ``*_adapt_*``
+     - ``stg_adapt_chk``; ``c_adapt_*``, ``c_upd_*``
+   * - SNR meter
+     - ``mon*_snr_windows``, ``mon32_snr_saturate``, ``*32_mon_snr_*``
+     - ``stg_snr_chk``
+   * - histogram, readout while counting
+     - ``mon32_hist_back_to_back``, ``mon32_hist_reads``, ``mon32_hist_saturate``,
+       ``mon*_hist_mode1``, ``*32_mon_hist_*``, ``ctl_*_hist``
+     - ``stg_hist_chk``; ``c_hist_*``
+   * - PRBS checker, every polynomial locking and losing lock
+     - ``mon*_prbs7``, ``mon32_prbs15``, ``mon*_prbs31``, ``mon*_prbs_loss``,
+       ``mon32_prbs7_loss``, ``mon32_prbs15_loss``, ``*_mon_prbs*``
+     - ``stg_prbs_chk``; ``c_prbs*``
+   * - bring-up sequencer: every state and transition, loss of signal and of lock, fail
+     - ``*_seq_bringup_*``, ``*_seq_los_*``, ``*_seq_fail_*``, ``*_seq_reset_*``,
+       ``*160_inservice_*``
+     - ``stg_seq_chk``; ``c_seq_*``
+
+Design review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - row
+     - tests
+     - cover points
+   * - DR-1
+     - ``*160_cdr_*_p200ppm``, ``*160_cdr_*_m200ppm``, ``ser_lr_p200_sj``, ``ser_lr_m200_sj``
+     - 
+   * - DR-2
+     - ``*_adapt_preset_*``, ``*_adapt_cursor_*``, ``*160_adapt_loop_*``,
+       ``ser_lr_adapt_*``
+     - 
+   * - DR-3
+     - ``ffe_*_shapes``, ``lr16_latency_lr``, ``lr16_lr_prbs31_slicer``
+     - 
+   * - DR-4
+     - ``*_mlse_precode_noise_lr``, ``lr32_valid_drop_lr_mlse_precode``
+     - 
+   * - DR-5
+     - ``sr160_offset_sr``, ``lr160_offset_lr``
+     - 
+   * - DR-6
+     - ``ctl_*_dsp_reset_*``, ``ctl_*_apb_reset_*``, ``*32_reset_*``
+     - ``c_reset_*``
+   * - DR-7
+     - ``*160_inservice_order_*``
+     - ``c_commit_waits_in_*``, ``c_commit_seq_and_sw_same_cycle``
+   * - DR-8
+     - ``*32_commits_*``, every ``*_cdr_*`` acquisition
+     - ``c_commit_loop_in_idle``, ``c_commit_manual_in_idle``
+   * - DR-9
+     - ``ctl_*_pclk_stop_events``, ``*32_mon_irq_*``
+     - ``c_irq_<source>_set``
+   * - DR-10
+     - ``*_valid_drop_*``
+     - 
+   * - DR-11
+     - ``*160_cdr_*_p100ppm`` to ``*160_cdr_*_m300ppm``, ``cdr_*160_acquire_*_sj``,
+       ``*_seq_bringup_*``
+     - 
+   * - DR-12
+     - ``make timing`` (no simulation)
+     - 
+   * - DR-13
+     - ``*160_inservice_abort_*``
+     - ``c_commit_abort_leaving_track``
+   * - DR-14
+     - ``*160_cdr_*_slip``, ``cdr_*_slip``
+     - 
+   * - DR-15
+     - ``cdr_*32_escape``, ``*160_cdr_*_0ppm``
+     - ``c_cdr_gear_shift_ramp``
+   * - DR-16
+     - ``*_seq_los_*``, ``cdr_*_hold``
+     - ``c_seq_*_to_wait_signal``, ``c_seq_agc_to_reacquire``
+   * - DR-17
+     - ``cdr_*32_gear_ramp``, ``*160_cdr_*_wrap``
+     - ``c_cdr_gear_shift_ramp``, ``c_cdr_gear_shift_wrap_up``
+   * - SR-1
+     - ``ctl_*_dsp_reset_inflight``
+     - 
+   * - SR-2
+     - ``ctl_*_apb_reset_far_epoch``
+     - ``c_commit_cancel_apb_reset``, ``c_commit_drain_apb_reset``
+   * - SR-3
+     - ``sr160_cdr_sr_step``, ``ref_selftest``
+     - 
+   * - SR-4
+     - ``*32_adapt_shape_*``
+     - ``c_adapt_zero_tap``
+   * - SR-5
+     - ``*160_seq_fail_*``
+     - ``c_commit_abort_leaving_fail``, ``c_commit_<kind>_in_fail``
+   * - SR-6
+     - ``mlse*_ties``, ``mlse*_tie_pairs``
+     - 
+
+Cover points
+------------
+
+Every cover point is a ``cover property`` whose label is its name. Verilator 5.052 merges
+the cover points of a generate loop into one entry, so each point is written out on its
+own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - module (bound into)
+     - points
+     - case
+   * - ``stg_seq_cov`` (``stg_seq``)
+     - ``c_seq_<from>_to_<to>``
+     - every transition of the sequencer, 23 in LR and 19 in SR
+   * - ``stg_core_cov`` (``stg_pam4rx_core``)
+     - ``c_commit_<kind>_in_<state>``
+     - a software commit flips while the sequencer is in IDLE, TRACK or FAIL, the only
+       states that grant it. The kinds are ``coef`` (COEF bank swap), ``shape`` (tap count
+       changes), ``mlse_on``, ``mlse_off`` (LR), ``gear`` (gear changes), ``manual`` and
+       ``loop`` (``cdr_manual`` set or cleared)
+   * - 
+     - ``c_commit_seq_gear_in_acquire``, ``_in_reacquire``, ``_in_track``,
+       ``c_commit_seq_mlse_on``
+     - the sequencer's own commits flip in the states that raise them
+   * - 
+     - ``c_commit_waits_in_<state>``, ``c_commit_waits_in_track_commit``
+     - a software commit waits ungranted in each state of bring-up, and in TRACK before
+       TRACK's own commit is done
+   * - 
+     - ``c_commit_abort_leaving_idle``, ``_track``, ``_fail``
+     - the sequencer leaves a grant state while a software commit waits for its grant or
+       its flip
+   * - 
+     - ``c_commit_seq_and_sw_same_cycle``
+     - a sequencer commit starts while a software request is pending
+   * - 
+     - ``c_commit_flip_pclk_stopped``, ``c_commit_done_pclk_stopped``,
+       ``c_commit_seq_done_pclk_stopped``
+     - a software commit flips or ends, or a sequencer commit ends, with no ``pclk`` edge
+       for 8 DSP cycles
+   * - 
+     - ``c_reset_dsp_alone``, ``c_reset_apb_alone``
+     - one reset falls while the other domain runs and ``rx_valid`` is high
+   * - 
+     - ``c_reset_dsp_first_block``, ``c_reset_dsp_first_access``,
+       ``c_reset_apb_first_access``
+     - a valid ADC block on the first edge after the DSP reset, and the setup phase of an
+       access on the first ``pclk`` edge after either reset
+   * - ``stg_commit_ctrl_cov`` (``stg_commit_ctrl``)
+     - ``c_upd_before_flip_coef``, ``c_upd_on_flip_coef``, ``c_upd_after_flip_coef`` and
+       the same with ``_carry``
+     - an adaptation update on the cycle before, on and after the flip, with COEF in the
+       mask (replaced) and without it (carried over)
+   * - 
+     - ``c_commit_cancel_apb_reset``, ``c_commit_drain_apb_reset``,
+       ``c_commit_abort_waiting``, ``c_commit_abort_ungranted``
+     - an APB reset cancels a commit before its flip or meets its drain; an abort reaches
+       a commit after and before its grant
+   * - ``stg_apb_regs_cov`` (``stg_apb_regs``)
+     - ``c_pslverr_<cause>``
+     - every cause of PSLVERR: unmapped read and write, read-only register, COMMIT while
+       busy, not ready, with an empty mask or the active bank, CMD while busy or not
+       ready, HIST_ADDR while busy or not ready, a write to the active bank, to a locked
+       bank or to the locked shadow
+   * - 
+     - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``
+     - each of the seven IRQ_STATUS bits rises and falls; a W1C that meets a new event
+       leaves the bit set
+   * - ``stg_mlse_cov`` (``stg_mlse``)
+     - ``c_mlse_on_lookahead_span``, ``c_mlse_on_warmup_span`` and the ``off`` pair
+     - the MLSE enable of the block's set differs from that of the lookahead block after it
+       or the warm-up block before it
+   * - ``stg_cdr_cov`` (``stg_cdr``)
+     - ``c_cdr_wrap_up``, ``c_cdr_wrap_down``
+     - ``pi_code`` wraps from 127 to 0 and from 0 to 127
+   * - 
+     - ``c_cdr_gear_shift_wrap_up``, ``c_cdr_gear_shift_wrap_down``,
+       ``c_cdr_gear_shift_locked``, ``c_cdr_gear_shift_ramp``
+     - the gear read by the loop changes within 32 cycles of a wrap in each direction,
+       while locked, and during an escape ramp
+   * - ``stg_hist_cov`` (``stg_hist``)
+     - ``c_hist_read_counting``, ``c_hist_read_same_bin``, ``c_hist_read_deferred``,
+       ``c_hist_read_waits``, ``c_hist_read_clearing``, ``c_hist_deferred_merge``
+     - a readout served while counting, on the bin being updated, by deferring a sample,
+       after waiting, during a clear, and a deferred hit merged with a new sample
+   * - 
+     - ``c_hist_run_clearing``, ``c_hist_stop_clearing``, ``c_hist_run_and_stop``,
+       ``c_hist_full``
+     - the commands during a clear and together, and a saturated bin
+   * - ``stg_prbs_cov`` (``stg_prbs``)
+     - ``c_prbs7_lock``, ``c_prbs7_loss`` and the same for 15 and 31,
+       ``c_prbs_disable_in_sync``, ``c_prbs_clear_in_sync``
+     - each polynomial acquires and loses sync on 32 errors; disable and CLEAR in sync
+   * - ``stg_adapt_cov`` (``stg_adapt``)
+     - ``c_adapt_clamp_low``, ``c_adapt_clamp_high``, ``c_adapt_zero_tap``
+     - an update held at its lower or upper bound, and a disabled tap written as zero
+
+COVER_TABLE
+
+Gaps
+----
+
+GAP_TABLE
