@@ -487,9 +487,351 @@ own.
      - ``c_adapt_clamp_low``, ``c_adapt_clamp_high``, ``c_adapt_zero_tap``
      - an update held at its lower or upper bound, and a disabled tap written as zero
 
-COVER_TABLE
+The table gives the tests that hit each point in one run of the 32-lane benches
+``top_sr32``, ``top_lr32`` and ``mon32`` built with ``--coverage-user`` added
+to ``VFLAGS`` (``make BUILD=build/cov VFLAGS=... build/cov/<bench>/V<top>``), every test of
+``dv/tests.list`` on those benches run with its own coverage file and read back from it.
+``lr32_seq_los_lr`` (a known failure) stopped before it wrote its file. The 160-lane tests,
+the ``ctl``, ``cdr``, ``mlse``, ``ffe``, ``trim`` and ``adapt`` unit benches were not built
+with coverage, so the points that only the ``ctl`` tests reach read as not hit. A point
+hit in one variant counts as hit; the points of the LR-only blocks were counted in
+``top_lr32``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - cover point
+     - tests that hit it
+   * - ``c_seq_idle_to_wait_signal``
+     - ``lr32_seq_abort_start_lr``, ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr`` and 8 more
+   * - ``c_seq_fail_to_wait_signal``
+     - ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr``, ``sr32_seq_abort_start_sr`` and 1 more
+   * - ``c_seq_wait_signal_to_agc``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
+   * - ``c_seq_wait_signal_to_fail``
+     - ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr``, ``sr32_seq_abort_start_sr`` and 1 more
+   * - ``c_seq_agc_to_wait_signal``
+     - not hit
+   * - ``c_seq_agc_to_acquire``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
+   * - ``c_seq_agc_to_reacquire``
+     - ``sr32_seq_los_sr``
+   * - ``c_seq_acquire_to_wait_signal``
+     - not hit
+   * - ``c_seq_acquire_to_ffe``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
+   * - ``c_seq_acquire_to_fail``
+     - not hit
+   * - ``c_seq_ffe_to_wait_signal``
+     - ``sr32_seq_los_sr``
+   * - ``c_seq_ffe_to_acquire``
+     - not hit
+   * - ``c_seq_track_to_wait_signal``
+     - ``sr32_seq_los_sr``
+   * - ``c_seq_track_to_reacquire``
+     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``
+   * - ``c_seq_track_to_fail``
+     - not hit
+   * - ``c_seq_reacquire_to_wait_signal``
+     - not hit
+   * - ``c_seq_reacquire_to_track``
+     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_los_sr``
+   * - ``c_seq_reacquire_to_fail``
+     - not hit
+   * - ``c_seq_ffe_to_mlse``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
+   * - ``c_seq_mlse_to_wait_signal``
+     - not hit
+   * - ``c_seq_mlse_to_acquire``
+     - not hit
+   * - ``c_seq_mlse_to_track``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
+   * - ``c_seq_mlse_to_fail``
+     - not hit
+   * - ``c_seq_ffe_to_track``
+     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_bringup_sr_0ppm`` and 3 more
+   * - ``c_commit_coef_in_idle``
+     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 56 more
+   * - ``c_commit_coef_in_track``
+     - ``sr32_inservice_abort_sr``
+   * - ``c_commit_coef_in_fail``
+     - not hit
+   * - ``c_commit_shape_in_idle``
+     - ``lr32_adapt_shape_lr``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 3 more
+   * - ``c_commit_shape_in_track``
+     - not hit
+   * - ``c_commit_shape_in_fail``
+     - not hit
+   * - ``c_commit_gear_in_idle``
+     - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 4 more
+   * - ``c_commit_gear_in_track``
+     - ``sr32_inservice_order_sr``
+   * - ``c_commit_gear_in_fail``
+     - not hit
+   * - ``c_commit_manual_in_idle``
+     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 54 more
+   * - ``c_commit_manual_in_track``
+     - not hit
+   * - ``c_commit_manual_in_fail``
+     - not hit
+   * - ``c_commit_loop_in_idle``
+     - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_mlse_alpha_lr`` and 17 more
+   * - ``c_commit_loop_in_track``
+     - not hit
+   * - ``c_commit_loop_in_fail``
+     - not hit
+   * - ``c_commit_seq_gear_in_acquire``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
+   * - ``c_commit_seq_gear_in_reacquire``
+     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_los_sr``
+   * - ``c_commit_seq_gear_in_track``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
+   * - ``c_commit_seq_and_sw_same_cycle``
+     - ``sr32_inservice_order_sr``
+   * - ``c_commit_waits_in_wait_signal``
+     - not hit
+   * - ``c_commit_waits_in_agc``
+     - not hit
+   * - ``c_commit_waits_in_acquire``
+     - not hit
+   * - ``c_commit_waits_in_ffe``
+     - not hit
+   * - ``c_commit_waits_in_reacquire``
+     - ``sr32_inservice_order_sr``
+   * - ``c_commit_waits_in_track_commit``
+     - ``sr32_inservice_order_sr``
+   * - ``c_commit_abort_leaving_idle``
+     - ``lr32_seq_abort_start_lr``, ``sr32_seq_abort_start_sr``
+   * - ``c_commit_abort_leaving_track``
+     - ``sr32_inservice_abort_sr``
+   * - ``c_commit_abort_leaving_fail``
+     - ``lr32_seq_abort_start_lr``, ``sr32_seq_abort_start_sr``
+   * - ``c_commit_mlse_on_in_idle``
+     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_lr_prbs31_mlse`` and 5 more
+   * - ``c_commit_mlse_on_in_track``
+     - not hit
+   * - ``c_commit_mlse_on_in_fail``
+     - not hit
+   * - ``c_commit_mlse_off_in_idle``
+     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_mlse_switch_lr`` and 1 more
+   * - ``c_commit_mlse_off_in_track``
+     - not hit
+   * - ``c_commit_mlse_off_in_fail``
+     - not hit
+   * - ``c_commit_seq_mlse_on``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
+   * - ``c_commit_waits_in_mlse``
+     - not hit
+   * - ``c_commit_flip_pclk_stopped``
+     - ``lr32_commits_lr``, ``sr32_commits_sr``
+   * - ``c_commit_done_pclk_stopped``
+     - ``lr32_commits_lr``, ``sr32_commits_sr``
+   * - ``c_commit_seq_done_pclk_stopped``
+     - not hit
+   * - ``c_reset_dsp_alone``
+     - ``lr32_mon_reset_lr``, ``lr32_reset_dsp_lr``, ``lr32_seq_abort_start_lr`` and 10 more
+   * - ``c_reset_dsp_first_block``
+     - ``lr32_mon_reset_lr``, ``lr32_reset_dsp_lr``, ``lr32_seq_reset_lr`` and 3 more
+   * - ``c_reset_dsp_first_access``
+     - ``lr32_mon_reset_lr``, ``lr32_reset_dsp_lr``, ``lr32_seq_reset_lr`` and 3 more
+   * - ``c_reset_apb_alone``
+     - ``lr32_mon_reset_lr``, ``lr32_reset_apb_lr``, ``lr32_seq_reset_lr`` and 3 more
+   * - ``c_reset_apb_first_access``
+     - ``lr32_mon_reset_lr``, ``lr32_reset_apb_lr``, ``lr32_seq_reset_lr`` and 3 more
+   * - ``c_upd_before_flip_coef``
+     - ``lr32_adapt_flip_lr``, ``sr32_adapt_flip_sr``
+   * - ``c_upd_before_flip_carry``
+     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr``, ``lr32_seq_bringup_lr_0ppm`` and 7 more
+   * - ``c_upd_on_flip_coef``
+     - ``lr32_adapt_flip_lr``, ``sr32_adapt_flip_sr``
+   * - ``c_upd_on_flip_carry``
+     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr``, ``lr32_seq_bringup_lr_0ppm`` and 8 more
+   * - ``c_upd_after_flip_coef``
+     - ``lr32_adapt_flip_lr``, ``sr32_adapt_flip_sr``
+   * - ``c_upd_after_flip_carry``
+     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr``, ``lr32_seq_bringup_lr_0ppm`` and 8 more
+   * - ``c_commit_cancel_apb_reset``
+     - ``lr32_reset_apb_lr``, ``sr32_reset_apb_sr``
+   * - ``c_commit_abort_waiting``
+     - ``lr32_seq_abort_start_lr``, ``sr32_inservice_abort_sr``, ``sr32_seq_abort_start_sr``
+   * - ``c_commit_abort_ungranted``
+     - not hit
+   * - ``c_commit_drain_apb_reset``
+     - not hit
+   * - ``c_pslverr_unmapped_read``
+     - not hit
+   * - ``c_pslverr_unmapped_write``
+     - not hit
+   * - ``c_pslverr_read_only``
+     - not hit
+   * - ``c_pslverr_commit_busy``
+     - not hit
+   * - ``c_pslverr_commit_not_ready``
+     - ``lr32_reset_apb_lr``, ``lr32_reset_dsp_lr``, ``sr32_reset_apb_sr`` and 1 more
+   * - ``c_pslverr_commit_empty_mask``
+     - not hit
+   * - ``c_pslverr_commit_active_bank``
+     - not hit
+   * - ``c_pslverr_cmd_busy``
+     - not hit
+   * - ``c_pslverr_cmd_not_ready``
+     - ``lr32_mon_reset_lr``, ``lr32_seq_reset_lr``, ``sr32_mon_reset_sr`` and 1 more
+   * - ``c_pslverr_hist_busy``
+     - not hit
+   * - ``c_pslverr_hist_not_ready``
+     - ``lr32_mon_reset_lr``, ``sr32_mon_reset_sr``
+   * - ``c_pslverr_bank_active``
+     - not hit
+   * - ``c_pslverr_bank_locked``
+     - not hit
+   * - ``c_pslverr_shadow_locked``
+     - not hit
+   * - ``c_irq_commit_set``
+     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 56 more
+   * - ``c_irq_commit_clear``
+     - ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr`` and 19 more
+   * - ``c_irq_los_set``
+     - ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr``, ``lr32_mon_prbs15_lr`` and 13 more
+   * - ``c_irq_los_clear``
+     - ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr``, ``lr32_mon_prbs15_lr`` and 10 more
+   * - ``c_irq_lol_set``
+     - ``lr32_cdr_lr_slip``, ``lr32_mlse_precode_noise_lr``, ``lr32_mon_hist_lr`` and 7 more
+   * - ``c_irq_lol_clear``
+     - ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr`` and 4 more
+   * - ``c_irq_bringup_done_set``
+     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
+   * - ``c_irq_bringup_done_clear``
+     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_los_sr``
+   * - ``c_irq_bringup_fail_set``
+     - ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr``, ``sr32_seq_abort_start_sr`` and 1 more
+   * - ``c_irq_bringup_fail_clear``
+     - ``lr32_seq_fail_lr``, ``sr32_seq_fail_sr``
+   * - ``c_irq_prbs_set``
+     - ``lr32_mon_irq_lr``, ``lr32_mon_prbs15_lr``, ``lr32_mon_prbs31_lr`` and 7 more
+   * - ``c_irq_prbs_clear``
+     - ``lr32_mon_irq_lr``, ``sr32_mon_irq_sr``
+   * - ``c_irq_hist_full_set``
+     - ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
+   * - ``c_irq_hist_full_clear``
+     - ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
+   * - ``c_irq_set_wins_clear``
+     - ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr`` and 19 more
+   * - ``c_mlse_on_lookahead_span``
+     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_lr_prbs31_mlse`` and 8 more
+   * - ``c_mlse_on_warmup_span``
+     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_lr_prbs31_mlse`` and 8 more
+   * - ``c_mlse_off_lookahead_span``
+     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_mlse_switch_lr`` and 1 more
+   * - ``c_mlse_off_warmup_span``
+     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_mlse_switch_lr`` and 1 more
+   * - ``c_cdr_wrap_up``
+     - ``lr32_cdr_lr_slip``, ``lr32_seq_bringup_lr_0ppm``, ``sr32_adapt_bounds_sr`` and 25 more
+   * - ``c_cdr_wrap_down``
+     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 53 more
+   * - ``c_cdr_gear_shift_locked``
+     - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 12 more
+   * - ``c_cdr_gear_shift_wrap_up``
+     - not hit
+   * - ``c_cdr_gear_shift_wrap_down``
+     - not hit
+   * - ``c_cdr_gear_shift_ramp``
+     - not hit
+   * - ``c_hist_read_counting``
+     - ``lr32_mon_hist_lr``, ``mon32_hist_reads``, ``sr32_mon_hist_sr``
+   * - ``c_hist_read_same_bin``
+     - ``mon32_hist_reads``
+   * - ``c_hist_read_deferred``
+     - ``lr32_mon_hist_lr``, ``mon32_hist_reads``, ``sr32_mon_hist_sr``
+   * - ``c_hist_read_waits``
+     - ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
+   * - ``c_hist_read_clearing``
+     - not hit
+   * - ``c_hist_deferred_merge``
+     - ``mon32_hist_reads``
+   * - ``c_hist_run_clearing``
+     - not hit
+   * - ``c_hist_stop_clearing``
+     - ``mon32_hist_mode1``
+   * - ``c_hist_run_and_stop``
+     - not hit
+   * - ``c_hist_full``
+     - ``lr32_mon_hist_lr``, ``mon32_hist_saturate``, ``sr32_mon_hist_sr``
+   * - ``c_prbs7_lock``
+     - ``lr32_mon_prbs7_lr``, ``mon32_prbs7``, ``mon32_prbs7_loss`` and 1 more
+   * - ``c_prbs7_loss``
+     - ``lr32_mon_prbs7_lr``, ``mon32_prbs7_loss``, ``sr32_mon_prbs7_sr``
+   * - ``c_prbs15_lock``
+     - ``lr32_mon_prbs15_lr``, ``mon32_prbs15``, ``mon32_prbs15_loss`` and 1 more
+   * - ``c_prbs15_loss``
+     - ``lr32_mon_prbs15_lr``, ``mon32_prbs15_loss``, ``sr32_mon_prbs15_sr``
+   * - ``c_prbs31_lock``
+     - ``lr32_mon_irq_lr``, ``lr32_mon_prbs31_lr``, ``lr32_mon_reset_lr`` and 5 more
+   * - ``c_prbs31_loss``
+     - ``lr32_mon_prbs31_lr``, ``mon32_prbs_loss``, ``sr32_mon_prbs31_sr``
+   * - ``c_prbs_disable_in_sync``
+     - ``lr32_mon_prbs15_lr``, ``lr32_mon_prbs31_lr``, ``lr32_mon_prbs7_lr`` and 6 more
+   * - ``c_prbs_clear_in_sync``
+     - ``lr32_mon_prbs15_lr``, ``lr32_mon_prbs31_lr``, ``lr32_mon_prbs7_lr`` and 8 more
+   * - ``c_adapt_clamp_low``
+     - ``lr32_adapt_bounds_lr``, ``sr32_adapt_bounds_sr``
+   * - ``c_adapt_clamp_high``
+     - ``lr32_adapt_bounds_lr``, ``sr32_adapt_bounds_sr``
+   * - ``c_adapt_zero_tap``
+     - ``lr32_adapt_shape_lr``, ``sr32_adapt_shape_sr``
 
 Gaps
 ----
 
-GAP_TABLE
+These cases of the plan have no test, or no test that hits their cover point in the benches
+measured above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - state
+   * - a software commit of each kind flipping in FAIL (``c_commit_<kind>_in_fail``)
+     - no test; ``*_seq_fail_*`` commit only the timers of CTRL in FAIL. The commit path
+       depends on the sequencer state only through the grant and the abort, which
+       ``*_seq_abort_start_*`` and ``stg_seq_chk`` cover
+   * - a software commit of each kind flipping in TRACK
+     - only ``*160_inservice_commits_*`` commit every kind in TRACK, and the 160-lane
+       benches were not built with coverage. At 32 lanes that test fails its own rule that the
+       reference window hold 50 errors, so it is not in the list at that size
+   * - a software commit written during the first bring-up
+     - no test waits in WAIT_SIGNAL, AGC, ACQUIRE, FFE or MLSE (``c_commit_waits_in_*``);
+       ``*_inservice_order_*`` wait in REACQUIRE and in TRACK before its commit
+   * - the error exits of the sequencer: loss of signal in AGC, ACQUIRE, MLSE and
+       REACQUIRE, loss of lock in FFE (SR) and MLSE, the timer of ACQUIRE (SR), MLSE,
+       TRACK's commit and REACQUIRE
+     - no test; the progress assertion ``a_timer_bound`` holds in every run and the ``seq``
+       proof covers the timers
+   * - a gear shift on a phase-code wrap at -200 ppm (the wrap from 0 to 127)
+     - no test. ``*160_cdr_*_wrap`` cover +200 ppm only and were not measured; at 32
+       lanes no gear shift of that test lands on a wrap in its 48 tries
+   * - a sequencer commit ending with ``pclk`` stopped
+     - only ``*160_inservice_pclk_*``, not measured; the 32-lane run of that test fails
+       its error-window rule
+   * - loss of signal during an escape ramp (design review DR-16)
+     - no test
+   * - the hold of adapted taps in REACQUIRE (design review DR-13)
+     - not observed; the in-service abort tests freeze the adaptation engine
+   * - PSLVERR causes other than not ready (``c_pslverr_*``), ``c_commit_drain_apb_reset``,
+       ``c_commit_abort_ungranted``
+     - not measured: ``ctl_*_pslverr``, ``ctl_*_back_to_back``, ``ctl_*_cmd``,
+       ``ctl_*_hist`` and the reset tests of the ``ctl`` group drive them, but the ``ctl``
+       bench was not built with coverage
+   * - a histogram readout during a clear, HIST_RUN during a clear, HIST_RUN and HIST_STOP
+       on one cycle (``c_hist_read_clearing``, ``c_hist_run_clearing``,
+       ``c_hist_run_and_stop``)
+     - no test
+   * - the gear shift during an escape ramp (``c_cdr_gear_shift_ramp``)
+     - ``cdr_*32_gear_ramp`` drive it; the ``cdr`` bench was not built with coverage
+   * - the 160-lane tests and the ``ser`` group
+     - not run with coverage; their cover points are counted from the 32-lane benches only
+   * - the formal rows
+     - not in this tree, see Formal
+   * - the mutant rows M01 to M08
+     - killed in an earlier CI share whose killing tests were not recorded, not rerun
