@@ -1,17 +1,18 @@
 Verification plan
 =================
 
-Every requirement of the interface specification is checked in simulation by a test of
+Each requirement of the interface specification is checked in simulation by a test of
 ``dv/tests.list``, by the concurrent assertions of the checkers bound into the RTL
-(``rtl/sva``), or by a proof. A test is named here by its name in the list. ``make test``
-runs them all, ``make test-<group>`` one group (``env``, ``ctl``, ``trim``, ``ffe``,
-``adapt``, ``mlse``, ``cdr``, ``mon``, ``ser``, ``top``) and ``BUILD=build
-dv/run_tests.sh <name>`` a single test once its bench is built.
+(``rtl/sva``), or by a proof, and the cases still without a check are listed under Gaps.
+A test is named here by its name in the list. ``make test`` runs them all,
+``make test-<group>`` one group (``env``, ``ctl``, ``trim``, ``ffe``, ``adapt``, ``mlse``,
+``cdr``, ``mon``, ``ser``, ``top``) and ``BUILD=build dv/run_tests.sh <name>`` a single
+test once its bench is built.
 
 We rely on three kinds of check:
 
 * The reference model (``dv/ref``) runs next to the RTL in the top-level testbench and in
-  most unit testbenches and is compared on every cycle. Where a test says that the model
+  several unit testbenches and is compared on every cycle. Where a test says that the model
   agrees, every output of the unit and every status field was equal on every cycle.
 * The checkers assert the invariants of each unit in every bench that contains it,
   whatever the test does. A test that trips an assertion fails.
@@ -103,7 +104,8 @@ Targets
    * - commit under traffic: no symbol slip
      - zero
      - ``sr160_inservice_commits_sr``, ``lr160_inservice_commits_lr`` (COEF bank swap, tap
-       count, gear shift, loop to manual and back, alpha, MLSE off and on), ``sr32_commits_sr``
+       count, gear shift, loop to manual and back, alpha, MLSE off and on; the LR test is a
+       known failure because lock falls while the MLSE is off), ``sr32_commits_sr``
        and ``lr32_commits_lr`` (every group, noiseless), ``lr32_mlse_switch_lr``,
        ``lr32_mlse_switch_lr_precode``, ``lr160_mlse_switch_lr_precode``
      - ``c_commit_<kind>_in_track``, ``c_commit_seq_*``
