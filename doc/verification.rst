@@ -490,14 +490,13 @@ own.
      - an update held at its lower or upper bound, and a disabled tap written as zero
 
 The table gives the tests that hit each point in one run of the 32-lane benches
-``top_sr32``, ``top_lr32`` and ``mon32`` built with ``--coverage-user`` added
+``top_sr32``, ``top_lr32``, ``mon32`` and ``ctl_lr`` built with ``--coverage-user`` added
 to ``VFLAGS`` (``make BUILD=build/cov VFLAGS=... build/cov/<bench>/V<top>``), every test of
 ``dv/tests.list`` on those benches run with its own coverage file and read back from it.
 ``lr32_seq_los_lr`` (a known failure) stopped before it wrote its file. The 160-lane tests,
-the ``ctl``, ``cdr``, ``mlse``, ``ffe``, ``trim`` and ``adapt`` unit benches were not built
-with coverage, so the points that only the ``ctl`` tests reach read as not hit. A point
-hit in one variant counts as hit; the points of the LR-only blocks were counted in
-``top_lr32``.
+``ctl_sr`` and the ``cdr``, ``mlse``, ``ffe``, ``trim`` and ``adapt`` unit benches were not
+built with coverage. A point hit in one variant counts as hit; the points of the LR-only
+blocks were counted in ``top_lr32``.
 
 .. list-table::
    :header-rows: 1
@@ -642,83 +641,83 @@ hit in one variant counts as hit; the points of the LR-only blocks were counted 
    * - ``c_reset_apb_first_access``
      - ``lr32_mon_reset_lr``, ``lr32_reset_apb_lr``, ``lr32_seq_reset_lr`` and 3 more
    * - ``c_upd_before_flip_coef``
-     - ``lr32_adapt_flip_lr``, ``sr32_adapt_flip_sr``
+     - ``ctl_lr_commit_groups``, ``ctl_lr_drain``, ``ctl_lr_random`` and 3 more
    * - ``c_upd_before_flip_carry``
-     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr``, ``lr32_seq_bringup_lr_0ppm`` and 7 more
+     - ``ctl_lr_commit_groups``, ``ctl_lr_upd_flip``, ``lr32_adapt_bounds_lr`` and 9 more
    * - ``c_upd_on_flip_coef``
-     - ``lr32_adapt_flip_lr``, ``sr32_adapt_flip_sr``
+     - ``ctl_lr_commit_groups``, ``ctl_lr_drain``, ``ctl_lr_random`` and 3 more
    * - ``c_upd_on_flip_carry``
-     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr``, ``lr32_seq_bringup_lr_0ppm`` and 8 more
+     - ``ctl_lr_commit_groups``, ``ctl_lr_random``, ``ctl_lr_upd_flip`` and 11 more
    * - ``c_upd_after_flip_coef``
-     - ``lr32_adapt_flip_lr``, ``sr32_adapt_flip_sr``
+     - ``ctl_lr_drain``, ``ctl_lr_upd_flip``, ``lr32_adapt_flip_lr`` and 1 more
    * - ``c_upd_after_flip_carry``
-     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr``, ``lr32_seq_bringup_lr_0ppm`` and 8 more
+     - ``ctl_lr_random``, ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr`` and 9 more
    * - ``c_commit_cancel_apb_reset``
-     - ``lr32_reset_apb_lr``, ``sr32_reset_apb_sr``
+     - ``ctl_lr_apb_reset_copy``, ``ctl_lr_apb_reset_far_epoch``, ``ctl_lr_apb_reset_mid`` and 2 more
    * - ``c_commit_abort_waiting``
-     - ``lr32_seq_abort_start_lr``, ``sr32_inservice_abort_sr``, ``sr32_seq_abort_start_sr``
+     - ``ctl_lr_seq_abort``, ``lr32_seq_abort_start_lr``, ``sr32_inservice_abort_sr`` and 1 more
    * - ``c_commit_abort_ungranted``
-     - not hit
+     - ``ctl_lr_seq_abort``
    * - ``c_commit_drain_apb_reset``
-     - not hit
+     - ``ctl_lr_apb_reset_mid``
    * - ``c_pslverr_unmapped_read``
-     - not hit
+     - ``ctl_lr_pslverr``, ``ctl_lr_random``
    * - ``c_pslverr_unmapped_write``
-     - not hit
+     - ``ctl_lr_pslverr``
    * - ``c_pslverr_read_only``
-     - not hit
+     - ``ctl_lr_pslverr``
    * - ``c_pslverr_commit_busy``
-     - not hit
+     - ``ctl_lr_back_to_back``, ``ctl_lr_pslverr``, ``ctl_lr_random``
    * - ``c_pslverr_commit_not_ready``
-     - ``lr32_reset_apb_lr``, ``lr32_reset_dsp_lr``, ``sr32_reset_apb_sr`` and 1 more
+     - ``ctl_lr_apb_reset_done``, ``ctl_lr_apb_reset_mid``, ``ctl_lr_dsp_reset_done`` and 7 more
    * - ``c_pslverr_commit_empty_mask``
-     - not hit
+     - ``ctl_lr_pslverr``
    * - ``c_pslverr_commit_active_bank``
-     - not hit
+     - ``ctl_lr_back_to_back``, ``ctl_lr_pslverr``, ``ctl_lr_random``
    * - ``c_pslverr_cmd_busy``
-     - not hit
+     - ``ctl_lr_cmd``, ``ctl_lr_random``
    * - ``c_pslverr_cmd_not_ready``
-     - ``lr32_mon_reset_lr``, ``lr32_seq_reset_lr``, ``sr32_mon_reset_sr`` and 1 more
+     - ``ctl_lr_pslverr``, ``lr32_mon_reset_lr``, ``lr32_seq_reset_lr`` and 2 more
    * - ``c_pslverr_hist_busy``
-     - not hit
+     - ``ctl_lr_hist``, ``ctl_lr_random``
    * - ``c_pslverr_hist_not_ready``
-     - ``lr32_mon_reset_lr``, ``sr32_mon_reset_sr``
+     - ``ctl_lr_pslverr``, ``lr32_mon_reset_lr``, ``sr32_mon_reset_sr``
    * - ``c_pslverr_bank_active``
-     - not hit
+     - ``ctl_lr_back_to_back``, ``ctl_lr_pslverr``, ``ctl_lr_random``
    * - ``c_pslverr_bank_locked``
-     - not hit
+     - ``ctl_lr_pslverr``, ``ctl_lr_random``
    * - ``c_pslverr_shadow_locked``
-     - not hit
+     - ``ctl_lr_pslverr``, ``ctl_lr_random``
    * - ``c_irq_commit_set``
-     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 56 more
+     - ``ctl_lr_apb_reset_copy``, ``ctl_lr_apb_reset_done``, ``ctl_lr_apb_reset_far_epoch`` and 73 more
    * - ``c_irq_commit_clear``
-     - ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr`` and 19 more
+     - ``ctl_lr_apb_reset_far_epoch``, ``ctl_lr_commit_groups``, ``ctl_lr_random`` and 22 more
    * - ``c_irq_los_set``
-     - ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr``, ``lr32_mon_prbs15_lr`` and 13 more
+     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 16 more
    * - ``c_irq_los_clear``
-     - ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr``, ``lr32_mon_prbs15_lr`` and 10 more
+     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 13 more
    * - ``c_irq_lol_set``
-     - ``lr32_cdr_lr_slip``, ``lr32_mlse_precode_noise_lr``, ``lr32_mon_hist_lr`` and 7 more
+     - ``ctl_lr_random``, ``lr32_cdr_lr_slip``, ``lr32_mlse_precode_noise_lr`` and 8 more
    * - ``c_irq_lol_clear``
-     - ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr`` and 4 more
+     - ``ctl_lr_random``, ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr`` and 5 more
    * - ``c_irq_bringup_done_set``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
+     - ``ctl_lr_random``, ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr`` and 7 more
    * - ``c_irq_bringup_done_clear``
-     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_los_sr``
+     - ``ctl_lr_random``, ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr`` and 1 more
    * - ``c_irq_bringup_fail_set``
-     - ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr``, ``sr32_seq_abort_start_sr`` and 1 more
+     - ``ctl_lr_random``, ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr`` and 2 more
    * - ``c_irq_bringup_fail_clear``
-     - ``lr32_seq_fail_lr``, ``sr32_seq_fail_sr``
+     - ``ctl_lr_random``, ``lr32_seq_fail_lr``, ``sr32_seq_fail_sr``
    * - ``c_irq_prbs_set``
-     - ``lr32_mon_irq_lr``, ``lr32_mon_prbs15_lr``, ``lr32_mon_prbs31_lr`` and 7 more
+     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 10 more
    * - ``c_irq_prbs_clear``
-     - ``lr32_mon_irq_lr``, ``sr32_mon_irq_sr``
+     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 2 more
    * - ``c_irq_hist_full_set``
-     - ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
+     - ``ctl_lr_random``, ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
    * - ``c_irq_hist_full_clear``
-     - ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
+     - ``ctl_lr_random``, ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
    * - ``c_irq_set_wins_clear``
-     - ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr``, ``lr32_mon_irq_lr`` and 19 more
+     - ``ctl_lr_commit_groups``, ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events`` and 23 more
    * - ``c_mlse_on_lookahead_span``
      - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_lr_prbs31_mlse`` and 8 more
    * - ``c_mlse_on_warmup_span``
@@ -820,11 +819,6 @@ measured above.
      - no test
    * - the hold of adapted taps in REACQUIRE (design review DR-13)
      - not observed; the in-service abort tests freeze the adaptation engine
-   * - PSLVERR causes other than not ready (``c_pslverr_*``), ``c_commit_drain_apb_reset``,
-       ``c_commit_abort_ungranted``
-     - not measured: ``ctl_*_pslverr``, ``ctl_*_back_to_back``, ``ctl_*_cmd``,
-       ``ctl_*_hist`` and the reset tests of the ``ctl`` group drive them, but the ``ctl``
-       bench was not built with coverage
    * - a histogram readout during a clear, HIST_RUN during a clear, HIST_RUN and HIST_STOP
        on one cycle (``c_hist_read_clearing``, ``c_hist_run_clearing``,
        ``c_hist_run_and_stop``)
