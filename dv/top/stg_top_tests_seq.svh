@@ -517,6 +517,7 @@ endtask
 // START with a COEF commit granted and waiting for its flip, which the long epoch puts well
 // after the start; the commit is raised just after an epoch boundary
 task automatic seq_start_aborts(string step);
+  /*verilator no_inline_task*/
   logic   [31:0] status;
   longint        boundary = last_flip_edge;
   longint        flips;
@@ -543,6 +544,7 @@ endtask
 // A software commit waiting for its flip is aborted when START leaves IDLE and when it
 // leaves FAIL
 task automatic test_seq_abort_start(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   ctrl_grp_t    defaults = ctrl_default(VARIANT);
   if (!needs(variant)) return;
