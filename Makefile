@@ -112,3 +112,5 @@ timing:
 SYNTH_LANES ?= 160
 synth:
 	BUILD=$(BUILD) LANES=$(SYNTH_LANES) syn/synth.sh
+
+include dv/formal/formal.mk

@@ -1,0 +1,244 @@
+// Request handshake and event crossing between two free-running clocks with free resets.
+module cdc_fv (
+    input wire clk_apb,
+    input wire clk_dsp,
+    input wire presetn,
+    input wire rst_dsp_n,
+    input wire start,        // APB side asks for a transfer
+    input wire respond,      // DSP side answers the pending request
+    input wire dsp_hold,     // DSP side delays its APB-reset acknowledge (commit in drain)
+    input wire event_pulse,  // DSP event
+    input wire clear         // W1C of the status bit
+);
+  // IN-RESET FLAGS
+  // Model of the flag logic of stg_apb_regs (APB side) and stg_commit_ctrl (DSP side)
+  reg  apb_rst_flag_q;
+  reg  dsp_rst_seen_q;
+  reg  dsp_rst_flag_q;
+  reg  apb_rst_seen_q;
+  wire apb_rst_seen_sync;
+  wire dsp_rst_flag_sync;
+  wire apb_rst_flag_sync;
+  wire dsp_rst_seen_sync;
+  wire ready_apb;
+  wire ready_dsp;
+
+  stg_sync_2ff u_apb_rst_seen_sync (
+      .clk(clk_apb),
+      .rst_n(presetn),
+      .d(apb_rst_seen_q),
+      .q(apb_rst_seen_sync)
+  );
+
+  stg_sync_2ff u_dsp_rst_flag_sync (
+      .clk(clk_apb),
+      .rst_n(presetn),
+      .d(dsp_rst_flag_q),
+      .q(dsp_rst_flag_sync)
+  );
+
+  stg_sync_2ff u_apb_rst_flag_sync (
+      .clk(clk_dsp),
+      .rst_n(rst_dsp_n),
+      .d(apb_rst_flag_q),
+      .q(apb_rst_flag_sync)
+  );
+
+  stg_sync_2ff u_dsp_rst_seen_sync (
+      .clk(clk_dsp),
+      .rst_n(rst_dsp_n),
+      .d(dsp_rst_seen_q),
+      .q(dsp_rst_seen_sync)
+  );
+
+  always @(posedge clk_apb) begin
+    if (!presetn) begin
+      apb_rst_flag_q <= 1'b1;
+      dsp_rst_seen_q <= 1'b0;
+    end else begin
+      if (apb_rst_seen_sync) apb_rst_flag_q <= 1'b0;
+      dsp_rst_seen_q <= dsp_rst_flag_sync;
+    end
+  end
+
+  always @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      dsp_rst_flag_q <= 1'b1;
+      apb_rst_seen_q <= 1'b0;
+    end else begin
+      if (dsp_rst_seen_sync) dsp_rst_flag_q <= 1'b0;
+      if (!apb_rst_flag_sync) apb_rst_seen_q <= 1'b0;
+      else if (!dsp_hold) apb_rst_seen_q <= 1'b1;
+    end
+  end
+
+  assign ready_apb = !apb_rst_flag_q && !apb_rst_seen_sync && !dsp_rst_flag_sync && !dsp_rst_seen_q;
+  assign ready_dsp = !dsp_rst_flag_q && !dsp_rst_seen_sync && !apb_rst_flag_sync && !apb_rst_seen_q;
+
+  // REQUEST HANDSHAKE, APB TO DSP
+  wire req;
+  wire ack;
+  wire busy;
+  wire done;
+  wire pending;
+
+  stg_hs_send u_send (
+      .clk(clk_apb),
+      .rst_n(presetn),
+      .ready(ready_apb),
+      .start(start),
+      .ack_async(ack),
+      .req(req),
+      .busy(busy),
+      .done(done)
+  );
+
+  stg_hs_recv u_recv (
+      .clk(clk_dsp),
+      .rst_n(rst_dsp_n),
+      .ready(ready_dsp),
+      .req_async(req),
+      .respond(respond),
+      .ack(ack),
+      .pending(pending)
+  );
+
+  // EVENT CROSSING, DSP TO APB
+  wire level;
+  wire status;
+  wire clear_req;
+  wire clear_ack;
+
+  stg_event_cdc_src u_event_src (
+      .clk(clk_dsp),
+      .rst_n(rst_dsp_n),
+      .ready(ready_dsp),
+      .event_pulse(event_pulse),
+      .level(level),
+      .clear_req_async(clear_req),
+      .clear_ack(clear_ack)
+  );
+
+  stg_event_cdc_dst u_event_dst (
+      .clk(clk_apb),
+      .rst_n(presetn),
+      .ready(ready_apb),
+      .level_async(level),
+      .clear(clear),
+      .status(status),
+      .clear_req(clear_req),
+      .clear_ack_async(clear_ack)
+  );
+
+  // OBSERVER
+  // Runs on the formal global clock and sees every edge of either domain. An edge shows
+  // as a clock sampled low on the last step and high on this one, and the registers of
+  // that domain then hold the values computed from the last step.
+  reg init_q = 1'b1;
+  reg presetn_g = 1'b0;
+  reg rst_dsp_n_g = 1'b0;
+  reg apb_started_q = 1'b0;  // the APB side has taken a reset edge
+  reg dsp_started_q = 1'b0;
+  reg clk_apb_g = 1'b0;
+  reg clk_dsp_g = 1'b0;
+  reg req_g = 1'b0;
+  reg ack_g = 1'b0;
+  reg done_g = 1'b0;
+  reg ready_apb_g = 1'b0;
+  reg ready_dsp_g = 1'b0;
+  reg pending_g = 1'b0;
+  reg respond_g = 1'b0;
+  reg level_g = 1'b0;
+  reg status_g = 1'b0;
+  reg clear_g = 1'b0;
+  reg event_g = 1'b0;
+  reg [1:0] fresh_q = 2'd0;  // rises since the receiver's reset not yet acknowledged, saturating
+  reg served_q = 1'b0;  // acknowledged since the last rise
+  reg clear_ack_g = 1'b0;
+  reg [1:0] credit_q = 2'd0;  // W1Cs that have not cleared the sticky bit yet, saturating
+
+  wire edge_apb = clk_apb && !clk_apb_g && !init_q;
+  wire edge_dsp = clk_dsp && !clk_dsp_g && !init_q;
+  wire apb_reset = edge_apb && !presetn_g;
+  wire dsp_reset = edge_dsp && !rst_dsp_n_g;
+  wire live = apb_started_q && dsp_started_q;
+  wire req_rise = req && !req_g;
+  wire ack_rise = ack && !ack_g;
+  wire completed = req_g && !req && done_g && presetn_g;
+  wire level_rise = level && !level_g;
+  wire level_fall = !level && level_g;
+  wire status_rise = status && !status_g;
+  wire cleared = status_g && !status && edge_apb && presetn_g;
+  wire serviced = (level_fall && !dsp_reset) || (clear_ack && !clear_ack_g);
+
+  always @($global_clock) begin
+    init_q <= 1'b0;
+    presetn_g <= presetn;
+    rst_dsp_n_g <= rst_dsp_n;
+    if (apb_reset) apb_started_q <= 1'b1;
+    if (dsp_reset) dsp_started_q <= 1'b1;
+    clk_apb_g <= clk_apb;
+    clk_dsp_g <= clk_dsp;
+    req_g <= req;
+    ack_g <= ack;
+    done_g <= done;
+    ready_apb_g <= ready_apb;
+    ready_dsp_g <= ready_dsp;
+    pending_g <= pending;
+    respond_g <= respond;
+    level_g <= level;
+    status_g <= status;
+    clear_g <= clear;
+    event_g <= event_pulse;
+
+    // An acknowledge on the step of a rise belongs to the request before
+    if (dsp_reset) fresh_q <= 2'd0;
+    else if (req_rise && !ack_rise && fresh_q != 2'd3) fresh_q <= fresh_q + 2'd1;
+    else if (ack_rise && !req_rise && fresh_q != 2'd0) fresh_q <= fresh_q - 2'd1;
+
+    if (req_rise) served_q <= 1'b0;
+    else if (ack_rise) served_q <= 1'b1;
+
+    clear_ack_g <= clear_ack;
+
+    if (cleared && !serviced && credit_q != 2'd3) credit_q <= credit_q + 2'd1;
+    else if (serviced && !cleared && credit_q != 2'd0) credit_q <= credit_q - 2'd1;
+  end
+
+  // ENVIRONMENT
+  // Each domain starts in reset and stays there until it has taken a clock edge. From then
+  // on clocks, resets and every other input are free.
+  always @(*) begin
+    if (!apb_started_q) assume (!presetn);
+    if (!dsp_started_q) assume (!rst_dsp_n);
+  end
+
+  // PROPERTIES
+  always @(*) begin
+    if (live) begin
+      // Nothing is accepted or answered by a side in reset or not ready
+      a_req_rise_ready: assert (!req_rise || (edge_apb && presetn_g && ready_apb_g));
+      a_ack_rise_ready: assert (
+          !ack_rise || (edge_dsp && rst_dsp_n_g && ready_dsp_g && pending_g && respond_g));
+      a_req_reset: assert (!apb_reset || !req);
+      a_ack_reset: assert (!dsp_reset || !ack);
+
+      // Each request is answered at most once, and never one from before the receiver's reset
+      a_ack_once: assert (!ack_rise || fresh_q != 2'd0);
+
+
+      // The status bit falls only by its own W1C
+      a_status_fall: assert (!(status_g && !status) || (edge_apb && (clear_g || !presetn_g)));
+
+      // The DSP side clears its sticky bit only for a W1C, and at most once for each
+      a_clear_once: assert (!serviced || credit_q != 2'd0 || cleared);
+    end
+  end
+
+  // The sender completes only a request that was answered. This proof fails (see the README).
+`ifdef DONE_SERVED
+  always @(*) begin
+    if (live) a_done_served: assert (!completed || served_q);
+  end
+`endif
+endmodule

@@ -1,0 +1,27 @@
+# FORMAL PROOFS
+# Each entry is a proof file and its task, if it has several. Every proof runs in its own
+# folder under $(BUILD)/formal. The target fails on any status but PASS, except a FAIL of a
+# proof that dv/known_failures.list names as formal_<name>.
+FORMAL_PROOFS := commit seq cdc:handshake cdc:done_served cdr_loop decode:lr decode:sr
+
+formal_name = $(subst :,_,$(1))
+formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby
+formal_task = $(word 2,$(subst :, ,$(1)))
+FORMAL_SOURCES := $(wildcard dv/formal/*_fv.sv) $(RTL_FILES)
+
+define formal_rule
+$(BUILD)/formal/$(call formal_name,$(1)).status: $(call formal_file,$(1)) $(FORMAL_SOURCES) dv/formal/run_proof.sh
+	@dv/formal/run_proof.sh $(BUILD) $(call formal_name,$(1)) $(call formal_file,$(1)) $(call formal_task,$(1))
+endef
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof))))
+
+.PHONY: formal
+formal: $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(call formal_name,$(proof)).status)
+	@failed=0; for name in $(foreach proof,$(FORMAL_PROOFS),$(call formal_name,$(proof))); do \
+	  read -r status seconds < $(BUILD)/formal/$$name.status; \
+	  if [ "$$status" = PASS ]; then verdict=pass; \
+	  elif [ "$$status" = FAIL ] && grep -q "^formal_$$name[[:space:]]" dv/known_failures.list; then \
+	    verdict="known failure"; \
+	  else verdict=FAILED; failed=1; fi; \
+	  printf '%-20s %-8s %5s s  %s\n' $$name $$status $$seconds "$$verdict"; \
+	done; exit $$failed
