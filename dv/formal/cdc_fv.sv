@@ -217,28 +217,28 @@ module cdc_fv (
   always @(*) begin
     if (live) begin
       // Nothing is accepted or answered by a side in reset or not ready
-      a_req_rise_ready: assert (!req_rise || (edge_apb && presetn_g && ready_apb_g));
-      a_ack_rise_ready: assert (
-          !ack_rise || (edge_dsp && rst_dsp_n_g && ready_dsp_g && pending_g && respond_g));
-      a_req_reset: assert (!apb_reset || !req);
-      a_ack_reset: assert (!dsp_reset || !ack);
+      a_req_rise_ready : assert (!req_rise || (edge_apb && presetn_g && ready_apb_g));
+      a_ack_rise_ready :
+      assert (!ack_rise || (edge_dsp && rst_dsp_n_g && ready_dsp_g && pending_g && respond_g));
+      a_req_reset : assert (!apb_reset || !req);
+      a_ack_reset : assert (!dsp_reset || !ack);
 
       // Each request is answered at most once, and never one from before the receiver's reset
-      a_ack_once: assert (!ack_rise || fresh_q != 2'd0);
+      a_ack_once : assert (!ack_rise || fresh_q != 2'd0);
 
 
       // The status bit falls only by its own W1C
-      a_status_fall: assert (!(status_g && !status) || (edge_apb && (clear_g || !presetn_g)));
+      a_status_fall : assert (!(status_g && !status) || (edge_apb && (clear_g || !presetn_g)));
 
       // The DSP side clears its sticky bit only for a W1C, and at most once for each
-      a_clear_once: assert (!serviced || credit_q != 2'd0 || cleared);
+      a_clear_once : assert (!serviced || credit_q != 2'd0 || cleared);
     end
   end
 
   // The sender completes only a request that was answered. This proof fails (see the README).
 `ifdef DONE_SERVED
   always @(*) begin
-    if (live) a_done_served: assert (!completed || served_q);
+    if (live) a_done_served : assert (!completed || served_q);
   end
 `endif
 endmodule

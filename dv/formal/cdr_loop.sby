@@ -1,5 +1,6 @@
 [options]
 mode prove
+depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -66,17 +66,17 @@ module cdr_loop_fv_chk
   end
 
   assign step_offset = theta[THETA_W-1-:PI_W] - freq_code_q;
-  assign code_step = theta[THETA_W-1-:PI_W] - theta_q[THETA_W-1-:PI_W];
+  assign code_step   = theta[THETA_W-1-:PI_W] - theta_q[THETA_W-1-:PI_W];
 
   always_comb begin
     if (live_q && !manual_q) begin
-      a_step_bound: assert (step_offset == 7'd0 || step_offset == 7'd1 || step_offset == 7'h7f);
+      a_step_bound : assert (step_offset == 7'd0 || step_offset == 7'd1 || step_offset == 7'h7f);
     end
     if (live_q && manual_q) begin
-      a_manual_step: assert (code_step == 7'd0 || code_step == 7'd1 || code_step == 7'h7f);
+      a_manual_step : assert (code_step == 7'd0 || code_step == 7'd1 || code_step == 7'h7f);
     end
     if (live_q) begin
-      a_pi_code: assert (pi_code == theta_q[THETA_W-1-:PI_W]);
+      a_pi_code : assert (pi_code == theta_q[THETA_W-1-:PI_W]);
     end
   end
 endmodule

@@ -5,18 +5,18 @@ module decode_fv
     parameter bit SHORT_REACH = 1'b0,
     parameter int unsigned LANES = 2
 ) (
-    input logic                     clk_dsp,
-    input logic                     rst_dsp_n,
-    input logic                     slc_valid,
-    input logic                     slc_tag,
-    input sym_t       [LANES-1:0]   slc_sym,
-    input err_t       [LANES-1:0]   slc_err,
-    input logic       [LANES-1:0]   slc_flag,
-    input logic                     mlse_valid,
-    input logic                     mlse_tag,
-    input logic       [LANES-1:0][SYM_W:0] mlse_data,
-    input set_t                     set0,
-    input set_t                     set1
+    input logic                      clk_dsp,
+    input logic                      rst_dsp_n,
+    input logic                      slc_valid,
+    input logic                      slc_tag,
+    input sym_t [LANES-1:0]          slc_sym,
+    input err_t [LANES-1:0]          slc_err,
+    input logic [LANES-1:0]          slc_flag,
+    input logic                      mlse_valid,
+    input logic                      mlse_tag,
+    input logic [LANES-1:0][SYM_W:0] mlse_data,
+    input set_t                      set0,
+    input set_t                      set1
 );
   localparam variant_e VARIANT = SHORT_REACH ? VARIANT_SR : VARIANT_LR;
   localparam bit HAS_MLSE = (VARIANT == VARIANT_LR);
@@ -93,7 +93,7 @@ module decode_fv
   logic [DEPTH:1][LANES-1:0]          slc_flag_h;
   logic [DEPTH:1]                     mlse_valid_h;
   logic [DEPTH:1][LANES-1:0][SYM_W:0] mlse_data_h;
-  logic [7:0]                         run_q = '0;  // cycles out of reset, saturating
+  logic [    7:0]                     run_q = '0;  // cycles out of reset, saturating
 
   always_ff @(posedge clk_dsp) begin
     slc_valid_h  <= {slc_valid_h[DEPTH-1:1], slc_valid};
@@ -153,22 +153,22 @@ module decode_fv
     valid_ref = block_n.valid && (block_p.valid || !set_n.ctrl.precode_en);
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane == 0) begin
-        prior_sym = block_p.valid ? block_p.sym[LANES-1] : '0;
+        prior_sym  = block_p.valid ? block_p.sym[LANES-1] : '0;
         prior_flag = block_p.valid && block_p.flag[LANES-1];
       end else begin
-        prior_sym = block_n.sym[lane-1];
+        prior_sym  = block_n.sym[lane-1];
         prior_flag = block_n.flag[lane-1];
       end
       if (set_n.ctrl.precode_en) begin
         bits[lane] = gray_bits(block_n.sym[lane] + prior_sym);
-        rel[lane] = block_n.flag[lane] || prior_flag;
+        rel[lane]  = block_n.flag[lane] || prior_flag;
       end else begin
         bits[lane] = gray_bits(block_n.sym[lane]);
-        rel[lane] = block_n.flag[lane];
+        rel[lane]  = block_n.flag[lane];
       end
     end
     data_ref = '0;
-    rel_ref = '0;
+    rel_ref  = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       place = set_n.ctrl.lane_rev ? LANES - 1 - lane : lane;
       data_ref[2*place+:2] = set_n.ctrl.bit_swap ? {bits[lane][0], bits[lane][1]} : bits[lane];
@@ -176,7 +176,7 @@ module decode_fv
     end
     if (!valid_ref) begin
       data_ref = '0;
-      rel_ref = '0;
+      rel_ref  = '0;
     end
   end
 
@@ -184,9 +184,9 @@ module decode_fv
   // Once every block the reference reads entered after the reset, the output equals it
   always_comb begin
     if (rst_dsp_n && run_q > 8'(DEPTH)) begin
-      a_valid: assert (rx_valid == valid_ref);
-      a_data: assert (rx_data == data_ref);
-      a_reliability: assert (rx_reliability == rel_ref);
+      a_valid : assert (rx_valid == valid_ref);
+      a_data : assert (rx_data == data_ref);
+      a_reliability : assert (rx_reliability == rel_ref);
     end
   end
 endmodule

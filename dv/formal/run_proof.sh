@@ -21,5 +21,6 @@ if [ "$code" -eq 124 ]; then
 elif [ -z "$status" ]; then
   status=ERROR
 fi
-echo "$status $(($(date +%s) - start))" >"$build/formal/$name.status"
-echo "formal $name: $status ($(($(date +%s) - start)) s)"
+seconds=$(($(date +%s) - start))
+echo "$status $seconds" >"$build/formal/$name.status"
+echo "formal $name: $status ($seconds s)"

@@ -2,46 +2,47 @@
 module stg_commit_ctrl_chk
   import stg_pkg::*;
 (
-    input logic                     clk_dsp,
-    input logic                     rst_dsp_n,
+    input logic                         clk_dsp,
+    input logic                         rst_dsp_n,
     // Crossing
-    input logic                     apb_rst_flag,
-    input logic                     apb_rst_seen,
-    input logic                     dsp_rst_flag,
-    input logic                     apb_rst_flag_sync,
-    input logic                     dsp_rst_seen_sync,
-    input logic                     commit_req,
-    input logic                     commit_ack,
-    input logic    [           1:0] commit_result,
-    input logic    [      CMDS-1:0] cmd_req,
-    input logic    [      CMDS-1:0] cmd_ack,
-    input status_t                  snapshot,
-    input logic                     hist_req,
-    input logic                     hist_ack,
-    input logic    [          15:0] hist_data,
-    input logic    [DSP_EVENTS-1:0] clear_req,
-    input logic    [DSP_EVENTS-1:0] clear_ack,
+    input logic                         apb_rst_flag,
+    input logic                         apb_rst_seen,
+    input logic                         dsp_rst_flag,
+    input logic                         apb_rst_flag_sync,
+    input logic                         dsp_rst_seen_sync,
+    input logic                         commit_req,
+    input logic                         commit_ack,
+    input logic        [           1:0] commit_result,
+    input logic        [      CMDS-1:0] cmd_req,
+    input logic        [      CMDS-1:0] cmd_ack,
+    input status_t                      snapshot,
+    input logic                         hist_req,
+    input logic                         hist_ack,
+    input logic        [          15:0] hist_data,
+    input logic        [DSP_EVENTS-1:0] clear_req,
+    input logic        [DSP_EVENTS-1:0] clear_ack,
     // Sets and sequencer
-    input set_t                     set0,
-    input set_t                     set1,
-    input logic                     work_tag,
-    input logic                     flip,
-    input logic                     seq_done,
-    input logic                     sw_pending,
-    input logic                     upd_valid,
-    input logic                     upd_tag,
-    input logic    [ UPD_SEL_W-1:0] upd_sel,
-    input coef_t                    upd_value,
-    input logic    [      CMDS-1:0] cmd_pulse,
-    input logic                     hist_rd_req,
-    input logic                     hist_rd_valid,
+    input set_t                         set0,
+    input set_t                         set1,
+    input logic                         work_tag,
+    input logic                         flip,
+    input logic                         seq_done,
+    input logic                         sw_pending,
+    input logic                         upd_valid,
+    input logic                         upd_tag,
+    input logic        [ UPD_SEL_W-1:0] upd_sel,
+    input coef_t                        upd_value,
+    input logic        [      CMDS-1:0] cmd_pulse,
+    input logic                         hist_rd_req,
+    input logic                         hist_rd_valid,
     // Internal state
-    input logic                     ready,
-    input logic    [           2:0] state,
-    input logic                     owner_seq,
-    input logic                     seq_start,
-    input logic                     sw_start,
-    input logic                     hist_state
+    input logic                         ready,
+    input logic        [           2:0] state,
+    input group_mask_t                  mask,
+    input logic                         owner_seq,
+    input logic                         seq_start,
+    input logic                         sw_start,
+    input logic                         hist_state
 );
   // Encodings of the commit sequence
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -293,6 +294,63 @@ module stg_commit_ctrl_chk
       live_q && upd_accept_q && (upd_sel_q < UPD_SEL_W'(NT_MAX)) |->
           work_set.coef.ffe[upd_sel_q] == upd_value_q);
 
+  // BLOCK AGES
+  // age_q[t] counts the cycles since the input register last took a block with tag t. The top
+  // level gives the block taken on the flip edge the new tag.
+  localparam int unsigned AGE_W = 6;
+
+  logic        [ 1:0][AGE_W-1:0] age_q;
+  logic        [ 1:0][AGE_W-1:0] age_prev_q;
+  group_mask_t                   mask_q;
+  logic        [15:0]            flip_wait_q;  // cycles in FLIP_WAIT
+
+  always_ff @(posedge clk_dsp) begin
+    age_prev_q <= age_q;
+    mask_q <= mask;
+    if (!rst_dsp_n) begin
+      age_q <= '1;
+      flip_wait_q <= '0;
+    end else begin
+      for (int tag = 0; tag < 2; tag++) begin
+        if ((work_tag ^ flip) == tag[0]) begin
+          age_q[tag] <= '0;
+        end else if (age_q[tag] != '1) begin
+          age_q[tag] <= age_q[tag] + 1'b1;
+        end
+      end
+      flip_wait_q <= (state == STATE_FLIP_WAIT) ? flip_wait_q + 16'd1 : '0;
+    end
+  end
+
+  // ATOMICITY
+  // A set changes under blocks of its tag only by an accepted update. Every other write, by
+  // the copy or the flip, finds the last block of that tag DRAIN_CYCLES old.
+  set_t free_set_q;
+  set_t free_set;
+  set_t old_work_set_q;
+
+  assign old_work_set_q = work_tag_q ? set1_q : set0_q;
+  assign free_set_q = work_tag_q ? set0_q : set1_q;
+  assign free_set = work_tag_q ? set0 : set1;
+
+  a_set0_age :
+  assert property (live_q && (set0 != set0_q) && !(upd_accept_q && !work_tag_q) |->
+      age_prev_q[0] >= AGE_W'(DRAIN_CYCLES));
+  a_set1_age :
+  assert property (live_q && (set1 != set1_q) && !(upd_accept_q && work_tag_q) |->
+      age_prev_q[1] >= AGE_W'(DRAIN_CYCLES));
+
+  // The copied set holds until its flip, and the flip takes it whole
+  a_copy_held :
+  assert property (live_q && (state_q inside {STATE_COPY_WAIT, STATE_FLIP_WAIT}) && !flip_q |->
+      free_set == free_set_q);
+  a_flip_whole :
+  assert property (live_q && flip_q |-> work_set == set_merge(old_work_set_q, free_set_q, mask_q));
+
+  // The flip wait ends within one epoch
+  a_flip_wait :
+  assert property ((state == STATE_FLIP_WAIT) |-> flip_wait_q <= epoch_low);
+
 endmodule
 
 bind stg_commit_ctrl stg_commit_ctrl_chk u_chk (
@@ -329,6 +387,7 @@ bind stg_commit_ctrl stg_commit_ctrl_chk u_chk (
     .hist_rd_valid(hist_rd_valid),
     .ready(ready),
     .state(state_q),
+    .mask(mask_q),
     .owner_seq(owner_seq_q),
     .seq_start(seq_start),
     .sw_start(sw_start),

@@ -9,6 +9,7 @@ module stg_seq_chk
     input logic [15:0] t_acq,
     input logic [15:0] t_ffe,
     input logic [15:0] t_track,
+    input logic [3:0] epoch_log2,
     input seq_state_e state_q,
     input logic [15:0] timer_q,
     input logic commit_done_q,
@@ -89,6 +90,35 @@ module stg_seq_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
       DWELL_W'(timer_q) == ((dwell > DWELL_W'(16'hffff)) ? DWELL_W'(16'hffff) : dwell));
 
+  // The limit holds while the state runs: no commit changes the CTRL group of the working set
+  // in a timed state, so the bound above is counted against one timer
+  a_limit_held :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      timed && !first_cycle && (state_q == state_seen) |-> $stable(
+      limit
+  ));
+
+  // A sequencer request ends by seq_done within a software commit's drain, its own copy wait,
+  // one epoch and its drain
+  logic [ 3:0] epoch_bits;
+  logic [16:0] commit_limit;
+  logic [16:0] request_age_q;
+
+  assign epoch_bits   = (epoch_log2 < 4'd4) ? 4'd4 : epoch_log2;
+  assign commit_limit = (17'd1 << epoch_bits) + 17'(2 * DRAIN_CYCLES + COPY_WAIT + 3);
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n || !req_q) begin
+      request_age_q <= '0;
+    end else if (request_age_q != '1) begin
+      request_age_q <= request_age_q + 1'b1;
+    end
+  end
+
+  a_commit_bound :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      req_q |-> request_age_q <= commit_limit);
+
   // GRANTS
   a_grant_states :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -143,6 +173,7 @@ bind stg_seq stg_seq_chk u_chk (
     .t_acq(t_acq),
     .t_ffe(t_ffe),
     .t_track(t_track),
+    .epoch_log2(sets.work_tag ? sets.set1.ctrl.epoch_log2 : sets.set0.ctrl.epoch_log2),
     .state_q(state_q),
     .timer_q(timer_q),
     .commit_done_q(commit_done_q),
