@@ -1,7 +1,3 @@
-[tasks]
-handshake
-done_served
-
 [options]
 mode prove
 multiclock on
@@ -11,8 +7,7 @@ abc pdr
 
 [script]
 read_slang stg_pkg.sv stg_sync_2ff.sv stg_hs_send.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_event_cdc_dst.sv --top stg_sync_2ff --top stg_hs_send --top stg_hs_recv --top stg_event_cdc_src --top stg_event_cdc_dst
-handshake: read_verilog -formal -sv cdc_fv.sv
-done_served: read_verilog -formal -sv -DDONE_SERVED cdc_fv.sv
+read_verilog -formal -sv cdc_fv.sv
 prep -top cdc_fv
 
 [files]

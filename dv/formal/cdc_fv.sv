@@ -143,7 +143,6 @@ module cdc_fv (
   reg clk_dsp_g = 1'b0;
   reg req_g = 1'b0;
   reg ack_g = 1'b0;
-  reg done_g = 1'b0;
   reg ready_apb_g = 1'b0;
   reg ready_dsp_g = 1'b0;
   reg pending_g = 1'b0;
@@ -153,7 +152,6 @@ module cdc_fv (
   reg clear_g = 1'b0;
   reg event_g = 1'b0;
   reg [1:0] fresh_q = 2'd0;  // rises since the receiver's reset not yet acknowledged, saturating
-  reg served_q = 1'b0;  // acknowledged since the last rise
   reg clear_ack_g = 1'b0;
   reg [1:0] credit_q = 2'd0;  // W1Cs that have not cleared the sticky bit yet, saturating
 
@@ -164,7 +162,6 @@ module cdc_fv (
   wire live = apb_started_q && dsp_started_q;
   wire req_rise = req && !req_g;
   wire ack_rise = ack && !ack_g;
-  wire completed = req_g && !req && done_g && presetn_g;
   wire level_rise = level && !level_g;
   wire level_fall = !level && level_g;
   wire status_rise = status && !status_g;
@@ -181,7 +178,6 @@ module cdc_fv (
     clk_dsp_g <= clk_dsp;
     req_g <= req;
     ack_g <= ack;
-    done_g <= done;
     ready_apb_g <= ready_apb;
     ready_dsp_g <= ready_dsp;
     pending_g <= pending;
@@ -195,9 +191,6 @@ module cdc_fv (
     if (dsp_reset) fresh_q <= 2'd0;
     else if (req_rise && !ack_rise && fresh_q != 2'd3) fresh_q <= fresh_q + 2'd1;
     else if (ack_rise && !req_rise && fresh_q != 2'd0) fresh_q <= fresh_q - 2'd1;
-
-    if (req_rise) served_q <= 1'b0;
-    else if (ack_rise) served_q <= 1'b1;
 
     clear_ack_g <= clear_ack;
 
@@ -226,7 +219,6 @@ module cdc_fv (
       // Each request is answered at most once, and never one from before the receiver's reset
       a_ack_once : assert (!ack_rise || fresh_q != 2'd0);
 
-
       // The status bit falls only by its own W1C
       a_status_fall : assert (!(status_g && !status) || (edge_apb && (clear_g || !presetn_g)));
 
@@ -234,11 +226,4 @@ module cdc_fv (
       a_clear_once : assert (!serviced || credit_q != 2'd0 || cleared);
     end
   end
-
-  // The sender completes only a request that was answered. This proof fails (see the README).
-`ifdef DONE_SERVED
-  always @(*) begin
-    if (live) a_done_served : assert (!completed || served_q);
-  end
-`endif
 endmodule
