@@ -1,5 +1,4 @@
 #!/bin/sh
-# Runs one SymbiYosys task and records its status (PASS, FAIL, UNKNOWN, ERROR or TIMEOUT).
 # Usage: run_proof.sh BUILD NAME SBY_FILE [TASK]
 set -u
 build=$1

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Print chosen top-level signals of a VCD trace as a table, one row per time step."""
 import re
 import sys
 
