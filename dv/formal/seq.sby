@@ -1,3 +1,7 @@
+[tasks]
+lr
+sr
+
 [options]
 mode prove
 depth 4
@@ -6,7 +10,8 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_dsp_cmd.sv stg_commit_ctrl.sv stg_seq.sv seq_fv.sv --top seq_fv
+lr: read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_dsp_cmd.sv stg_commit_ctrl.sv stg_seq.sv seq_fv.sv --top seq_fv -G SHORT_REACH=0
+sr: read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_dsp_cmd.sv stg_commit_ctrl.sv stg_seq.sv seq_fv.sv --top seq_fv -G SHORT_REACH=1
 prep -top seq_fv
 
 [files]

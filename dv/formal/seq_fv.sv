@@ -1,7 +1,9 @@
 // Sequencer with the real commit controller as its environment; every other input is free.
 module seq_fv
   import stg_pkg::*;
-(
+#(
+    parameter bit SHORT_REACH = 1'b0
+) (
     input logic                        clk_dsp,
     input logic                        rst_dsp_n,
     // Configuration side, asynchronous
@@ -20,6 +22,8 @@ module seq_fv
     input logic        [UPD_SEL_W-1:0] upd_sel,
     input coef_t                       upd_value
 );
+  localparam variant_e VARIANT = SHORT_REACH ? VARIANT_SR : VARIANT_LR;
+
   stg_cdc_if cdc ();
   stg_set_if sets ();
   stg_seq_if seq ();
@@ -53,7 +57,7 @@ module seq_fv
   assign upd.value        = upd_value;
 
   stg_commit_ctrl #(
-      .VARIANT(VARIANT_LR)
+      .VARIANT(VARIANT)
   ) u_ctrl (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
@@ -72,7 +76,7 @@ module seq_fv
   );
 
   stg_seq #(
-      .VARIANT(VARIANT_LR)
+      .VARIANT(VARIANT)
   ) u_seq (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
