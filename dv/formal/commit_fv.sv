@@ -103,6 +103,9 @@ module commit_fv_chk
     input logic               flip,
     input logic               copy,
     input logic               upd_apply,
+    input logic               upd_valid,
+    input logic               upd_tag,
+    input logic               upd_in_range,
     input logic        [ 2:0] state,
     input logic        [ 4:0] count,
     input logic               owner_seq,
@@ -128,6 +131,7 @@ module commit_fv_chk
   logic              flip_prev;
   logic              copy_prev;
   logic              upd_apply_prev;
+  logic              upd_port_prev;  // a valid update of the working tag on the port
   group_mask_t       mask_prev;
   logic        [2:0] state_prev;
 
@@ -138,6 +142,7 @@ module commit_fv_chk
     flip_prev <= flip;
     copy_prev <= copy;
     upd_apply_prev <= upd_apply;
+    upd_port_prev <= upd_valid && (upd_tag == work_tag) && !flip && upd_in_range;
     mask_prev <= mask;
     state_prev <= state;
   end
@@ -225,6 +230,10 @@ module commit_fv_chk
       // Nothing but the copy, the flip and an accepted update writes a set
       a_set_writers : assert (changed == '0 || copy_prev || flip_prev || upd_apply_prev);
 
+      // The working set changes between flips only for a valid update of its own tag and a
+      // select in range, so an update with a stale tag is never written
+      a_update_tag : assert (flip_prev || !changed[work_tag_prev] || upd_port_prev);
+
       // The copied set is not touched until its flip, and the flip takes it whole
       a_copy_held :
       assert (!(state_prev inside {STATE_COPY_WAIT, STATE_FLIP_WAIT}) ||
@@ -277,6 +286,9 @@ bind stg_commit_ctrl commit_fv_chk u_fv_chk (
     .flip(flip_now),
     .copy(copy),
     .upd_apply(upd_apply),
+    .upd_valid(upd.valid),
+    .upd_tag(upd.tag),
+    .upd_in_range(upd.sel < UPD_SEL_W'(UPD_SELS)),
     .state(state_q),
     .count(count_q),
     .owner_seq(owner_seq_q),
