@@ -109,14 +109,7 @@ bench-times:
 	@BUILD=$(BUILD) python3 dv/bench_times.py
 
 # FORMAL
-# The proofs have their own makefile. Without it make formal fails, and so does CI.
-ifneq ($(wildcard dv/formal/formal.mk),)
 include dv/formal/formal.mk
-else
-formal:
-	@echo "formal: dv/formal/formal.mk is missing"
-	@false
-endif
 
 # MUTANTS (deliberate test bugs, applied to copies)
 mutants:
@@ -132,5 +125,3 @@ timing:
 SYNTH_LANES ?= 160
 synth:
 	BUILD=$(BUILD) LANES=$(SYNTH_LANES) syn/synth.sh
-
-include dv/formal/formal.mk
