@@ -95,9 +95,26 @@ for variant, paths in runs.items():
             errors.append(f"{variant}: {percent(hit, total):.1f}% of {label}, under {LIMIT:.0f}%")
 
 # COVER POINTS
+# A point of dv/coverage_gaps.list that no run hits is reported and does not fail, as a known
+# failure does not fail make test. A listed point that is hit, or that does not exist, fails.
+gaps = {}
+for number, line in enumerate(open("dv/coverage_gaps.list"), 1):
+    if line.strip() and not line.startswith("#"):
+        fields = line.split(None, 1)
+        if len(fields) < 2:
+            errors.append(f"dv/coverage_gaps.list:{number}: no reason")
+        gaps[fields[0]] = False
 never = sorted(point for point, count in user.items() if count == 0 and not excluded(point[0], point[1]))
+names = {comment for file, line, column, comment in user}
 print(f"cover points: {len(user) - len(never)} of {len(user)} hit")
-errors += [f"cover point never hit: {file}:{line} {comment}" for file, line, column, comment in never]
+for file, line, column, comment in never:
+    if comment in gaps:
+        gaps[comment] = True
+        print(f"coverage: known gap, never hit: {file}:{line} {comment}")
+    else:
+        errors.append(f"cover point never hit: {file}:{line} {comment}")
+errors += [f"dv/coverage_gaps.list: {name} is hit" for name, missed in gaps.items() if name in names and not missed]
+errors += [f"dv/coverage_gaps.list: no cover point {name}" for name in gaps if name not in names]
 
 for error in errors:
     print("coverage:", error)
