@@ -22,7 +22,7 @@ VFLAGS := --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial 
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE \
 	--error-limit 20
 
-.PHONY: all lint elab test mutants timing synth clean
+.PHONY: all lint elab test mutants timing synth pnr clean
 
 all: lint elab test
 
@@ -112,3 +112,10 @@ timing:
 SYNTH_LANES ?= 160
 synth:
 	BUILD=$(BUILD) LANES=$(SYNTH_LANES) syn/synth.sh
+
+# UNIT LAYOUT (outside CI)
+pnr:
+	BUILD=$(BUILD) syn/pnr.sh
+
+# GATE-LEVEL SIMULATION (outside CI)
+include dv/gate/gate.mk

@@ -5,9 +5,10 @@ export SYN_ROOT := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 # The histogram RAM is mapped onto a register file macro by the wrapper in syn, and units
 # with interface ports are synthesized through their flat-port views in syn/units. The
-# slicer uses the view of the equivalence runs in dv/formal.
+# slicer and the decode unit use the views of the equivalence runs in dv/formal.
 export SYN_SOURCES = $(addprefix $(SYN_ROOT)../,$(shell sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' $(SYN_ROOT)../rtl/stg_pam4rx_$(SYN_VARIANT).f)) \
-	$(wildcard $(SYN_ROOT)units/*.sv) $(SYN_ROOT)../dv/formal/stg_slicer_flat.sv
+	$(wildcard $(SYN_ROOT)units/*.sv) $(SYN_ROOT)../dv/formal/stg_slicer_flat.sv \
+	$(SYN_ROOT)../dv/formal/stg_decode_flat.sv
 export SYN_MACRO_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 export ADDITIONAL_LIBS = $(SYN_MACRO_LIBS)
 export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef

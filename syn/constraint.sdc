@@ -16,8 +16,15 @@ if {[llength $pclk_port] > 0} {
 }
 
 # PORT DELAYS
-# The APB ports and irq belong to pclk, every other port to clk_dsp. Delays are 10 percent
-# of the period for setup and 20 ps for hold.
+# The APB ports and irq belong to pclk, every other port to clk_dsp. The ports of a variant
+# top and the APB ports meet registers outside, so their setup delay is 10 percent of the
+# period. A port of a unit laid out on its own can meet logic of the neighbouring unit on
+# both sides, so the two units split the DSP period evenly between them. Hold delays are
+# 20 ps.
+set dsp_share 0.5
+if {[string match stg_pam4rx_* [current_design]]} {
+  set dsp_share 0.1
+}
 set apb_names {presetn paddr* psel penable pwrite pwdata* pstrb* pprot* prdata* pready pslverr irq}
 set apb_inputs {}
 set apb_outputs {}
@@ -45,9 +52,9 @@ foreach port [all_outputs] {
   }
 }
 
-set_input_delay -clock clk_dsp -max [expr {$clk_period / 10}] $dsp_inputs
+set_input_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] $dsp_inputs
 set_input_delay -clock clk_dsp -min 20 $dsp_inputs
-set_output_delay -clock clk_dsp -max [expr {$clk_period / 10}] $dsp_outputs
+set_output_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] $dsp_outputs
 set_output_delay -clock clk_dsp -min 20 $dsp_outputs
 if {[llength $apb_inputs] > 0} {
   set_input_delay -clock pclk -max [expr {$pclk_period / 10}] $apb_inputs

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Tabulates the routed units of syn/pnr_units.txt from the flow's reports in the given folder.
+set -u
+work=${1:-build/pnr}
+status=0
+rows=$work/layout.txt
+table=$work/layout.rst
+
+printf "%-30s %8s %5s %10s %5s %9s %9s %9s %9s %5s %8s %8s %7s %7s\n" unit cells macro area_um2 util \
+  setup_WC setup_BC hold_WC hold_BC drc routed unrouted min peak_GB >"$rows"
+{
+  echo ".. list-table::"
+  echo "   :header-rows: 1"
+  echo
+  for heading in unit cells "area (µm²), utilization" "setup slack WC, BC (ps)" \
+    "hold slack WC, BC (ps)" "DRC, routed, unrouted nets" "wall time, peak memory"; do
+    printf "   %s %s\n" "$([ "$heading" = unit ] && echo "* -" || echo "  -")" "$heading"
+  done
+} >"$table"
+
+# One field of the report, or "missing" when its line is absent or does not parse
+field() {
+  local file=$1 pattern=$2 column=$3
+  local value
+  value=$(awk -v column="$column" "/$pattern/ {value = \$column} END {print value}" "$file" 2>/dev/null)
+  if [[ $value =~ ^-?[0-9]+(\.[0-9]+)?%?$ ]]; then
+    echo "${value%\%}"
+  else
+    echo missing
+  fi
+}
+
+while read -r top variant label _; do
+  name=${top}_${variant}_${label}
+  report=$work/logs/asap7/$name/base/pnr_report.log
+  route_log=$work/logs/asap7/$name/base/5_2_route.log
+  if [ ! -f "$report" ] || [ ! -f "$route_log" ]; then
+    printf "%-30s not routed or not reported\n" "$name" >>"$rows"
+    status=1
+    continue
+  fi
+
+  cells=$(field "$report" "^cells " 2)
+  macros=$(field "$report" "^macros " 2)
+  area=$(field "$report" "^Design area " 3)
+  util=$(field "$report" "^Design area " 5)
+  setup_wc=$(field "$report" "^setup WC " 3)
+  setup_bc=$(field "$report" "^setup BC " 3)
+  hold_wc=$(field "$report" "^hold WC " 3)
+  hold_bc=$(field "$report" "^hold BC " 3)
+  drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\.$/\1/p' "$route_log" | tail -1)
+  drc=${drc:-missing}
+  routed=$(field "$report" "^routed_nets " 2)
+  unrouted=$(field "$report" "^unrouted_nets " 2)
+  elapsed=$(field "$work/$name.time" "^elapsed_s " 2)
+  peak=$(field "$work/$name.time" "^elapsed_s " 4)
+  minutes=missing
+  gigabytes=missing
+  if [ "$elapsed" != missing ] && [ "$peak" != missing ]; then
+    minutes=$(awk -v s="$elapsed" 'BEGIN {printf "%.0f", s / 60}')
+    gigabytes=$(awk -v k="$peak" 'BEGIN {printf "%.1f", k / 1048576}')
+  fi
+  values="$cells $macros $area $util $setup_wc $setup_bc $hold_wc $hold_bc $drc $routed $unrouted $minutes $gigabytes"
+  printf "%-30s %8s %5s %10s %5s %9s %9s %9s %9s %5s %8s %8s %7s %7s\n" "$name" $values >>"$rows"
+
+  # A missing figure, a negative slack, a DRC violation or an unrouted net fails the unit
+  verdict=pass
+  if [[ " $values " == *" missing "* ]]; then
+    verdict=missing
+  elif [[ " $setup_wc $setup_bc $hold_wc $hold_bc " == *" -"* ]] || [ "$drc" != 0 ] || [ "$unrouted" != 0 ]; then
+    verdict=fail
+  fi
+  if [ $verdict != pass ]; then
+    echo "$name: $verdict" >>"$rows"
+    status=1
+  fi
+  {
+    echo "   * - $top ($variant, $label)"
+    echo "     - $cells$([ "$macros" != 0 ] && echo " and $macros macro")"
+    echo "     - $area, $util %"
+    echo "     - $setup_wc, $setup_bc"
+    echo "     - $hold_wc, $hold_bc"
+    echo "     - $drc, $routed, $unrouted"
+    echo "     - $minutes min, $gigabytes GB"
+  } >>"$table"
+done < <(grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}")
+
+cat "$rows"
+exit $status
