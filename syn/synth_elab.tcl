@@ -96,6 +96,15 @@ foreach module $keep {
 
 yosys setattr -mod -set keep_hierarchy 1 {*}$kept
 yosys hierarchy -check -top $top
+
+# Wires of the top named in SYN_OBSERVE keep their names through synthesis, so that a
+# gate-level testbench can still reach them
+if {[info exists ::env(SYN_OBSERVE)]} {
+  foreach wire $::env(SYN_OBSERVE) {
+    yosys select -assert-count 1 $top/w:$wire
+    yosys setattr -set keep 1 $top/w:$wire
+  }
+}
 # The Verilog writer has no form for a bitwise mux
 yosys simplemap t:\$bwmux
 

@@ -1,0 +1,82 @@
+# Gate-level simulation of the synthesized 16-lane netlists, outside CI. The netlists come
+# from make synth at GATE_LANES lanes and the cell models from the flow's platform.
+
+GATE_LANES := 16
+GATE_DIR := $(BUILD)/gate
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_VARIANTS ?= sr lr
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+gate_netlist = $(GATE_DIR)/synth/results/asap7/stg_pam4rx_$(1)_$(1)_$(GATE_LANES)/base/1_2_yosys.v
+
+.PHONY: gate
+gate: $(foreach v,$(GATE_VARIANTS),$(GATE_DIR)/reset_$(v).pass) $(GATE_DIR)/prbs31_sr.pass
+
+# NETLISTS
+# The netlists are those of make synth, with the two core wires that the top-level testbench
+# observes kept by name. The timing step of the run may fail on its own, and only the
+# netlist is needed here.
+GATE_OBSERVE := u_core.flip u_core.in_tag
+
+define gate_synth
+$(call gate_netlist,$(1)):
+	-BUILD=$(GATE_DIR) LANES=$(GATE_LANES) VARIANTS=$(1) SYN_OBSERVE="$(GATE_OBSERVE)" syn/synth.sh
+	test -f $$@
+endef
+$(foreach v,sr lr,$(eval $(call gate_synth,$(v))))
+
+# RESET FROM X (Icarus, with the platform's cell models)
+# The models give a notice for every ifnone path they contain, which is left in the log.
+define gate_reset
+$(GATE_DIR)/reset_$(1).vvp: dv/gate/stg_gate_reset_tb.v dv/gate/fakeregfile_128x64.v $(call gate_netlist,$(1))
+	@mkdir -p $$(@D)
+	$(IVERILOG) -g2012 -o $$@ -s stg_gate_reset_tb $(if $(filter lr,$(1)),-DGATE_LR) \
+		$$(wildcard $(GATE_CELL_DIR)/*RVT*.v) $(GATE_CELL_DIR)/empty.v $$^ \
+		> $(GATE_DIR)/reset_$(1).compile.log 2>&1 || (grep -v "sorry: ifnone" $(GATE_DIR)/reset_$(1).compile.log; false)
+
+$(GATE_DIR)/reset_$(1).pass: $(GATE_DIR)/reset_$(1).vvp
+	$(VVP) -n $$< > $(GATE_DIR)/reset_$(1).log 2>&1
+	@tail -1 $(GATE_DIR)/reset_$(1).log
+	grep -q "^PASS" $(GATE_DIR)/reset_$(1).log
+	@touch $$@
+endef
+$(foreach v,sr lr,$(eval $(call gate_reset,$(v))))
+
+# PRBS31 AGAINST THE REFERENCE MODEL (Verilator)
+# Verilator has no UDPs, so the cells are modelled from the functions of their Liberty
+# views. The SR top-level testbench runs on the netlist at a fixed phase, as sr_prbs31 does
+# on the RTL, and its reference model checks every cycle.
+GATE_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ,$(wildcard $(GATE_LIB_DIR)/asap7sc7p5t_$(group)_RVT_TT_nldm_*.lib*))
+GATE_BENCH := $(GATE_DIR)/top_sr$(GATE_LANES)
+
+$(GATE_DIR)/cells.v:
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(GATE_DIR)/cells.log -p "read_liberty -ignore_miss_func $(GATE_LIBS); write_verilog -noattr $@"
+
+$(GATE_DIR)/stg_pam4rx_sr_netlist.v: $(call gate_netlist,sr)
+	@mkdir -p $(@D)
+	sed 's/^module stg_pam4rx_sr(/module stg_pam4rx_sr_netlist(/' $< > $@
+
+GATE_TB_SOURCES := rtl/pkg/stg_pkg.sv $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv \
+	dv/gate/stg_pam4rx_sr_gate.sv dv/gate/stg_pam4rx_lr_stub.sv dv/gate/fakeregfile_128x64.v
+GATE_TB_GENERATED := $(GATE_DIR)/stg_pam4rx_sr_netlist.v $(GATE_DIR)/cells.v
+
+$(GATE_BENCH)/Vstg_top_tb.mk: $(filter-out -I%,$(GATE_TB_SOURCES)) $(GATE_TB_GENERATED) $(DV_FILES) dv/gate/gate.mk
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -Idv/ref -Idv/top --top-module stg_top_tb \
+		-GLANES=$(GATE_LANES) -GVARIANT=1 $(GATE_TB_SOURCES) $(GATE_TB_GENERATED) \
+		-Mdir $(GATE_BENCH) -o Vstg_top_tb > $(GATE_BENCH).log 2>&1 || (tail -30 $(GATE_BENCH).log; false)
+	@touch $@
+
+$(GATE_BENCH)/Vstg_top_tb: $(GATE_BENCH)/Vstg_top_tb.mk
+	+$(MAKE) -s -C $(GATE_BENCH) -f Vstg_top_tb.mk Vstg_top_tb $(call cxx_opt,-O1) \
+		$(call huge_at_o0,$(GATE_BENCH),Vstg_top_tb) >> $(GATE_BENCH).log 2>&1 || (tail -30 $(GATE_BENCH).log; false)
+
+$(GATE_DIR)/prbs31_sr.pass: $(GATE_BENCH)/Vstg_top_tb
+	$< +TEST=sr_prbs31 +verilator+rand+reset+2 +verilator+seed+1 > $(GATE_DIR)/prbs31_sr.log 2>&1
+	@tail -3 $(GATE_DIR)/prbs31_sr.log
+	grep -q PASSED $(GATE_DIR)/prbs31_sr.log
+	! grep -q FAILED $(GATE_DIR)/prbs31_sr.log
+	@touch $@
