@@ -36,7 +36,14 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# A unit with more port bits than the perimeter at this utilization can hold gets a square
+# die from syn/pnr.sh instead
+ifdef PNR_DIE_AREA
+export DIE_AREA = $(PNR_DIE_AREA)
+export CORE_AREA = $(PNR_CORE_AREA)
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*

@@ -18,16 +18,67 @@ grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}" | while read -r top varia
   flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" NUM_CORES="${PNR_THREADS:-3}")
   export DESIGN_NAME=$top SYN_VARIANT=$variant SYN_LANES=$label SYN_PARAMS="$params"
 
-  # LAYOUT
-  if [ -n "${PNR_FORCE:-}" ]; then
-    rm -rf "$work"/{results,logs,reports,objects}/asap7/"$name"
-  fi
-  if [ -f "$work/results/asap7/$name/base/6_final.odb" ]; then
+  # SYNTHESIS
+  # A unit is laid out from scratch unless it was routed before
+  if [ -f "$work/results/asap7/$name/base/6_final.odb" ] && [ -z "${PNR_FORCE:-}" ]; then
     echo "routed before"
-  elif ! (cd "$work" && /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$work/$name.time" \
-    "${flow[@]}" </dev/null >"$work/$name.log" 2>&1); then
-    echo "layout failed, see $name.log"
-    continue
+  else
+    rm -rf "$work"/{results,logs,reports,objects}/asap7/"$name" "$work/$name".*
+
+    # The flow's slang frontend keeps the hierarchy and then fails on some interface ports
+    # (the set view of the trim and decode units), so every unit is elaborated flat first,
+    # by the script of make synth, and the flow reads that netlist
+    elaborated=$work/$name.elab.v
+    SYN_TOP=$top SYN_PARAMS="$params" SYN_KEEP="" SYN_OUT=$elaborated \
+      SYN_FILES="$(sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' "rtl/stg_pam4rx_$variant.f" | tr '\n' ' ') $(echo syn/units/*.sv) dv/formal/stg_slicer_flat.sv dv/formal/stg_decode_flat.sv" \
+      SYN_MACRO_LIBS=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
+      /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$work/$name.elab.time" \
+      yosys -c syn/synth_elab.tcl </dev/null >"$work/$name.log" 2>&1
+    export SYN_ELABORATED=$elaborated SYN_KEEP_MODULES=""
+    (cd "$work" && /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$work/$name.synth.time" \
+      "${flow[@]}" synth </dev/null >>"$work/$name.log" 2>&1)
+    netlist=$work/results/asap7/$name/base/1_2_yosys.v
+    stat=$work/reports/asap7/$name/base/synth_stat.txt
+    if [ ! -f "$netlist" ]; then
+      echo "synthesis failed, see $name.log"
+      continue
+    fi
+
+    # DIE
+    # The pins sit two tracks apart on M4 and M5, about 0.1 um of perimeter each. A unit whose
+    # port bits need more perimeter than its cells at 40 percent utilization give gets a
+    # square die with 0.12 um per port bit.
+    pins=$(awk -v top="$top" '$1 == "module" && $2 ~ "^" top "\\(" {inside = 1}
+      inside && $1 ~ /^(input|output)$/ {
+        width = 1
+        if (match($0, /\[[0-9]+:[0-9]+\]/)) {
+          split(substr($0, RSTART + 1, RLENGTH - 2), range, ":")
+          width = range[1] - range[2] + 1
+        }
+        total += width
+      }
+      inside && $1 == "endmodule" {exit}
+      END {print total + 0}' "$netlist")
+    area=$(awk '/Chip area for (top )?module/ {value = $NF} END {print value + 0}' "$stat")
+    die=$(awk -v pins="$pins" -v area="$area" 'BEGIN {
+      margin = 2
+      by_pins = pins * 0.12 / 4
+      by_cells = sqrt(area / 0.40)
+      if (by_pins > by_cells) printf "%.0f", by_pins + 2 * margin
+    }')
+    if [ -n "$die" ]; then
+      export PNR_DIE_AREA="0 0 $die $die" PNR_CORE_AREA="2 2 $((die - 2)) $((die - 2))"
+    else
+      unset PNR_DIE_AREA PNR_CORE_AREA
+    fi
+    echo "$pins port bits, $area um2 of cells, die ${die:-from utilization}" | tee "$work/$name.die"
+
+    # LAYOUT
+    if ! (cd "$work" && /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$work/$name.time" \
+      "${flow[@]}" </dev/null >>"$work/$name.log" 2>&1); then
+      echo "layout failed, see $name.log"
+      continue
+    fi
   fi
 
   # REPORT

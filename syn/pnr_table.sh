@@ -52,13 +52,15 @@ while read -r top variant label _; do
   drc=${drc:-missing}
   routed=$(field "$report" "^routed_nets " 2)
   unrouted=$(field "$report" "^unrouted_nets " 2)
-  elapsed=$(field "$work/$name.time" "^elapsed_s " 2)
-  peak=$(field "$work/$name.time" "^elapsed_s " 4)
+  # Wall time of elaboration, synthesis and layout together, and the peak of the three
   minutes=missing
   gigabytes=missing
-  if [ "$elapsed" != missing ] && [ "$peak" != missing ]; then
-    minutes=$(awk -v s="$elapsed" 'BEGIN {printf "%.0f", s / 60}')
-    gigabytes=$(awk -v k="$peak" 'BEGIN {printf "%.1f", k / 1048576}')
+  steps=("$work/$name.elab.time" "$work/$name.synth.time" "$work/$name.time")
+  if [ -f "${steps[0]}" ] && [ -f "${steps[1]}" ] && [ -f "${steps[2]}" ]; then
+    minutes=$(awk '/^elapsed_s / {seconds += $2; n++} END {if (n == 3) printf "%.0f", seconds / 60; else print "missing"}' \
+      "${steps[@]}")
+    gigabytes=$(awk '/^elapsed_s / {if ($4 > peak) peak = $4; n++} END {if (n == 3) printf "%.1f", peak / 1048576; else print "missing"}' \
+      "${steps[@]}")
   fi
   values="$cells $macros $area $util $setup_wc $setup_bc $hold_wc $hold_bc $drc $routed $unrouted $minutes $gigabytes"
   printf "%-30s %8s %5s %10s %5s %9s %9s %9s %9s %5s %8s %8s %7s %7s\n" "$name" $values >>"$rows"

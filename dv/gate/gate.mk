@@ -37,7 +37,7 @@ $(GATE_DIR)/reset_$(1).vvp: dv/gate/stg_gate_reset_tb.v dv/gate/fakeregfile_128x
 		> $(GATE_DIR)/reset_$(1).compile.log 2>&1 || (grep -v "sorry: ifnone" $(GATE_DIR)/reset_$(1).compile.log; false)
 
 $(GATE_DIR)/reset_$(1).pass: $(GATE_DIR)/reset_$(1).vvp
-	$(VVP) -n $$< > $(GATE_DIR)/reset_$(1).log 2>&1
+	$(VVP) -n $$< 2>&1 | head -c 1000000 > $(GATE_DIR)/reset_$(1).log
 	@tail -1 $(GATE_DIR)/reset_$(1).log
 	grep -q "^PASS" $(GATE_DIR)/reset_$(1).log
 	@touch $$@

@@ -123,7 +123,12 @@ module stg_gate_reset_tb;
   always @(negedge pclk) if (released) check_apb;
 
   // SEQUENCE
+  // The flops of the cell models power up unknown, which the outputs must show before the
+  // first clock edge, or the test would not start from X.
+  reg started_unknown = 1'b0;
+
   initial begin
+    #0.1 started_unknown = (^{rx_valid, pi_code, vga_code, ctle_code}) === 1'bx;
     repeat (RESET_CYCLES) @(posedge clk_dsp);
     @(negedge clk_dsp);
     rst_dsp_n = 1'b1;
@@ -131,7 +136,8 @@ module stg_gate_reset_tb;
     presetn  = 1'b1;
     released = 1'b1;
     repeat (RUN_CYCLES) @(posedge clk_dsp);
-    if (failures == 0 && checks > RUN_CYCLES)
+    if (!started_unknown) $display("FAIL: the DSP outputs were known before the first edge");
+    else if (failures == 0 && checks > RUN_CYCLES)
       $display("PASS: %0d checks, every control output known after reset", checks);
     else $display("FAIL: %0d of %0d checks with an unknown control output", failures, checks);
     $finish;

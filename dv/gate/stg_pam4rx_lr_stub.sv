@@ -31,4 +31,13 @@ module stg_pam4rx_lr
 );
   $error("stg_pam4rx_lr: the gate-level bench has no LR netlist");
 
+  // The testbench's references into the LR core are resolved even in its unused branch
+  if (1) begin : u_core
+    logic flip;
+    logic in_tag;
+
+    assign flip   = 1'bx;
+    assign in_tag = 1'bx;
+  end
+
 endmodule
