@@ -140,7 +140,8 @@ First review
        branch metrics, half a chunk's product tree, and a sub-block's metric line, forward,
        backward and decision units.
      - ``make timing`` synthesizes and times the lane slice and every MLSE unit alone (each
-       MLSE unit at most 36,230 cells); ``make pnr`` is not built yet
+       MLSE unit at most 36,230 cells); ``make pnr`` lays out the units one at a time
+       (README, Layout), and the larger units are not laid out yet
 
 Second review
 -------------

@@ -83,7 +83,11 @@ while read -r top variant label _; do
     echo "     - $setup_wc, $setup_bc"
     echo "     - $hold_wc, $hold_bc"
     echo "     - $drc, $routed, $unrouted"
-    echo "     - $minutes min, $gigabytes GB"
+    if [ "$minutes" = missing ]; then
+      echo "     - missing"
+    else
+      echo "     - $minutes min, $gigabytes GB"
+    fi
   } >>"$table"
 done < <(grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}")
 
