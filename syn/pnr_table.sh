@@ -65,10 +65,13 @@ while read -r top variant label _; do
   values="$cells $macros $area $util $setup_wc $setup_bc $hold_wc $hold_bc $drc $routed $unrouted $minutes $gigabytes"
   printf "%-30s %8s %5s %10s %5s %9s %9s %9s %9s %5s %8s %8s %7s %7s\n" "$name" $values >>"$rows"
 
-  # A missing figure, a negative slack, a DRC violation or an unrouted net fails the unit
+  # A missing figure, slack without extracted parasitics, a negative slack, a DRC violation
+  # or an unrouted net fails the unit
   verdict=pass
   if [[ " $values " == *" missing "* ]]; then
     verdict=missing
+  elif ! grep -q "^parasitics extracted" "$report"; then
+    verdict="no extracted parasitics"
   elif [[ " $setup_wc $setup_bc $hold_wc $hold_bc " == *" -"* ]] || [ "$drc" != 0 ] || [ "$unrouted" != 0 ]; then
     verdict=fail
   fi
