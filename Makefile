@@ -25,7 +25,7 @@ VFLAGS := --cc --exe --timing --assert -O2 --x-assign unique --x-initial unique 
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE -Wno-IMPURE \
 	--error-limit 20
 
-.PHONY: all lint elab test coverage formal bench-times mutants timing synth clean
+.PHONY: all lint elab test coverage formal bench-times mutants timing synth pnr clean
 
 all: lint elab test
 
@@ -125,3 +125,10 @@ timing:
 SYNTH_LANES ?= 160
 synth:
 	BUILD=$(BUILD) LANES=$(SYNTH_LANES) syn/synth.sh
+
+# UNIT LAYOUT (outside CI)
+pnr:
+	BUILD=$(BUILD) syn/pnr.sh
+
+# GATE-LEVEL SIMULATION (outside CI)
+include dv/gate/gate.mk
