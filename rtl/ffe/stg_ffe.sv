@@ -15,10 +15,11 @@ module stg_ffe
   localparam int unsigned NT = ntaps(VARIANT);
   localparam int unsigned WINDOW = LANES + NT - 1;
   localparam int unsigned PIPE = ffe_pipe(VARIANT);
+  localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
 
   // WINDOW
   logic [WINDOW-1:0][SAMPLE_W-1:0] window;
-  coef_t [NT-1:0] coef;
+  coef_t [LANE_GROUPS-1:0][NT-1:0] coef;
   logic block_valid;
   logic block_tag;
 
@@ -50,7 +51,7 @@ module stg_ffe
     ) u_lane (
         .clk_dsp(clk_dsp),
         .samples(samples),
-        .coef(coef),
+        .coef(coef[lane/COPY_LANES]),
         .y(out_blk.data[lane])
     );
   end

@@ -5,14 +5,15 @@ module stg_ffe_window
     parameter int unsigned LANES = 160,
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
-    localparam int unsigned WINDOW = LANES + NT - 1
+    localparam int unsigned WINDOW = LANES + NT - 1,
+    localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
     stg_blk_if.dst in_blk,
     stg_set_if.stage sets,
     output logic [WINDOW-1:0][SAMPLE_W-1:0] window,  // window[0] is the oldest sample
-    output coef_t [NT-1:0] coef,  // taps of the block in the window, j >= N cleared
+    output coef_t [LANE_GROUPS-1:0][NT-1:0] coef,  // per lane group, j >= N cleared
     output logic block_valid,
     output logic block_tag
 );
@@ -62,12 +63,13 @@ module stg_ffe_window
 
   // PER-BLOCK CAPTURE
   // The block that enters the window on the next edge is at line SPAN - 1 now. Its
-  // select and masked taps are registered once and shared by every lane.
+  // select and masked taps are registered once per group of lanes.
   logic next_tag;
   coef_t [NT-1:0] next_taps;
+  coef_t [NT-1:0] next_coef;
   logic [SELECT_W-1:0] next_main;
   logic [NTAPS_W-1:0] next_ntaps;
-  logic [SELECT_W-1:0] main_q;
+  logic [LANE_GROUPS-1:0][SELECT_W-1:0] main_q;
 
   assign next_tag = tag_line[SPAN-1];
   assign next_taps = next_tag ? sets.set1.coef.ffe[NT-1:0] : sets.set0.coef.ffe[NT-1:0];
@@ -75,15 +77,26 @@ module stg_ffe_window
                               : sets.set0.shape.main[SELECT_W-1:0];
   assign next_ntaps = next_tag ? sets.set1.shape.ntaps : sets.set0.shape.ntaps;
 
-  always_ff @(posedge clk_dsp) begin
-    main_q <= next_main;
+  always_comb begin
     for (int tap = 0; tap < NT; tap++) begin
-      coef[tap] <= (tap < int'(next_ntaps)) ? next_taps[tap] : '0;
+      next_coef[tap] = (tap < int'(next_ntaps)) ? next_taps[tap] : '0;
+    end
+  end
+
+  // Every copy is loaded on the same edge from the same set, so all copies hold the fields
+  // of the block entering the window. The keep sits on the block because Yosys merges
+  // identical flops.
+  (* keep *)
+  always_ff @(posedge clk_dsp) begin
+    for (int group = 0; group < LANE_GROUPS; group++) begin
+      main_q[group] <= next_main;
+      coef[group]   <= next_coef;
     end
   end
 
   // WINDOW SELECT
   // Logarithmic shifter, largest step first. A main cursor past NT - 1 shifts in zeros.
+  // Each stage spreads its entries evenly over the select copies.
   for (genvar step = 0; step <= SELECT_W; step++) begin : g_shift
     localparam int unsigned WIDTH = WINDOW + 2 ** (SELECT_W - step) - 1;
     logic [WIDTH-1:0][SAMPLE_W-1:0] shifted;
@@ -101,8 +114,10 @@ module stg_ffe_window
       localparam int unsigned DISTANCE = 2 ** BIT;
 
       for (genvar index = 0; index < WIDTH; index++) begin : g_index
-        assign shifted[index] = main_q[BIT] ? g_shift[step-1].shifted[index+DISTANCE]
-                                            : g_shift[step-1].shifted[index];
+        localparam int unsigned COPY = index * LANE_GROUPS / WIDTH;
+
+        assign shifted[index] = main_q[COPY][BIT] ? g_shift[step-1].shifted[index+DISTANCE]
+                                                  : g_shift[step-1].shifted[index];
       end
     end
   end

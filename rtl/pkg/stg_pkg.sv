@@ -12,6 +12,7 @@ package stg_pkg;
   localparam int unsigned NT_MAX = NT_LR;
   localparam int unsigned SLICES = 32;
   localparam int unsigned SUB_BLOCK = 16;  // MLSE sub-block, warm-up and lookahead length
+  localparam int unsigned COPY_LANES = 16;  // lanes served by one copy of a set field
 
   // DATAPATH WIDTHS
   localparam int unsigned ADC_W = 7;

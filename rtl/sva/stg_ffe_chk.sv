@@ -6,7 +6,8 @@ module stg_ffe_chk
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
     localparam int unsigned SELECT_W = $clog2(NT),
-    localparam int unsigned NTAPS_W = 5
+    localparam int unsigned NTAPS_W = 5,
+    localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
@@ -20,8 +21,8 @@ module stg_ffe_chk
     input logic [SELECT_W-1:0] set1_main,
     input logic out_valid,
     input logic out_tag,
-    input logic [SELECT_W-1:0] main,  // select used by the multiply stage
-    input coef_t [NT-1:0] coef  // taps used by the multiply stage
+    input logic [LANE_GROUPS-1:0][SELECT_W-1:0] main,  // select copies of the multiply stage
+    input coef_t [LANE_GROUPS-1:0][NT-1:0] coef  // tap copies of the multiply stage
 );
 
   localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
@@ -49,9 +50,12 @@ module stg_ffe_chk
   taps_t taps1;
   taps_t taps0_q;
   taps_t taps1_q;
+  logic [DEPTH:0] tag_line;  // entry 0 is the input
+  taps_t captured_taps;  // set of the next block to enter the window, read on its edge
 
   assign taps0 = masked_taps(set0_taps, set0_ntaps);
   assign taps1 = masked_taps(set1_taps, set1_ntaps);
+  assign tag_line = {tag_hist, in_tag};
 
   always_ff @(posedge clk_dsp) begin
     valid_hist <= {valid_hist[DEPTH-1:1], in_valid & rst_dsp_n};
@@ -59,6 +63,7 @@ module stg_ffe_chk
     main_hist <= {main_hist[DEPTH-1:1], in_tag ? set1_main : set0_main};
     taps0_q <= taps0;
     taps1_q <= taps1;
+    captured_taps <= tag_line[SPAN-1] ? taps1 : taps0;
     if (!rst_dsp_n) begin
       clean_edges <= '0;
     end else if (clean_edges < COUNT_W'(DEPTH)) begin
@@ -98,15 +103,24 @@ module stg_ffe_chk
   // WINDOW SELECT AND TAPS
   // SHAPE of a set never changes while blocks tagged with it are in flight, so the select
   // at the multiply must be the main cursor the block's set had when the block came in.
-  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-      entry_clean |-> main == main_hist[SPAN])
-  else $error("FFE window select changed during the block's pass");
+  // Every lane group has its own copy of the select and the taps, and each copy must hold
+  // the set named by the tag of the block it multiplies.
+  for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_copy
+    assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+        entry_clean |-> main[group] == main_hist[SPAN])
+    else $error("FFE window select of lane group %0d changed during the block's pass", group);
 
-  // The taps are captured one edge before the multiply, so they are only compared when
-  // neither set moved on that edge.
-  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-      entry_clean && sets_stable |-> coef == mult_taps)
-  else $error("FFE taps not taken from the set named by the block's tag");
+    assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+        entry_clean |-> coef[group] == captured_taps)
+    else $error("FFE taps of lane group %0d not read from the block's set on its edge", group);
+
+    // The taps are captured one edge before the multiply, so they are only compared with
+    // the current set when neither set moved on that edge.
+    assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+        entry_clean && sets_stable |-> coef[group] == mult_taps)
+    else
+      $error("FFE taps of lane group %0d not taken from the set named by the block's tag", group);
+  end
 
 endmodule
 
