@@ -26,6 +26,7 @@ module stg_trim
   localparam int unsigned SUM_W = SAMPLE_W + $clog2(LANES_PER_SLICE);
   localparam int unsigned AGC_LANES = 16;
   localparam int unsigned MAGNITUDE_W = SAMPLE_W + $clog2(AGC_LANES);
+  localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [SAMPLE_W-1:0] sample_t;
@@ -113,6 +114,19 @@ module stg_trim
     stage_offset <= lane_offset;
   end
 
+  // Valid copies that zero an invalid block, one per group of lanes. The keep sits on the
+  // block because Yosys merges identical flops.
+  logic [LANE_GROUPS-1:0] stage_valid_copy;
+
+  (* keep *)
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      stage_valid_copy <= '0;
+    end else begin
+      stage_valid_copy <= {LANE_GROUPS{in_blk.valid}};
+    end
+  end
+
   // TRIM
   sample_t [LANES-1:0] trimmed;
 
@@ -156,7 +170,9 @@ module stg_trim
     end else begin
       out_blk.valid <= stage_valid;
       out_blk.tag   <= stage_tag;
-      out_blk.data  <= stage_valid ? trimmed : '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        out_blk.data[lane] <= stage_valid_copy[lane/COPY_LANES] ? trimmed[lane] : '0;
+      end
       out_slice     <= stage_slice;
       out_magnitude <= stage_valid ? magnitude : '0;
     end
