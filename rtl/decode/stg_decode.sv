@@ -19,21 +19,23 @@ module stg_decode
   localparam bit HAS_MLSE = (VARIANT == VARIANT_LR);
   localparam int unsigned ALIGN_DELAY = HAS_MLSE ? LAT_MLSE - LAT_SLICER : 0;
   localparam int unsigned MLSE_FLAG = SYM_W;  // bit of an MLSE lane holding its flag
+  localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
 
   typedef logic [SYM_W-1:0] bits_t;
 
   // CONFIGURATION
   // Only the MLSE enable and the decode fields of the two sets are read here
   /* verilator lint_off UNUSEDSIGNAL */
-  set_t             select_set;
-  set_t             order_set;
+  set_t                   select_set;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SLICER ALIGNMENT
-  logic             aligned_valid;
-  logic             aligned_tag;
-  sym_t [LANES-1:0] aligned_sym;
-  logic [LANES-1:0] aligned_flag;
+  logic                   aligned_valid;
+  logic                   aligned_tag;
+  sym_t [      LANES-1:0] aligned_sym;
+  logic [      LANES-1:0] aligned_flag;
+  logic [LANE_GROUPS-1:0] source_mlse;  // MLSE enable copies of the aligned block's set
+  logic [LANE_GROUPS-1:0] source_precode;  // precoding enable copies
 
   if (ALIGN_DELAY > 0) begin : g_align
     logic [ALIGN_DELAY-1:0]            valid_pipe;
@@ -60,11 +62,29 @@ module stg_decode
     assign aligned_tag   = tag_pipe[ALIGN_DELAY-1];
     assign aligned_sym   = sym_pipe[ALIGN_DELAY-1];
     assign aligned_flag  = flag_pipe[ALIGN_DELAY-1];
+
+    // The copies are read one edge ahead from the set of the block that becomes aligned.
+    // The keep sits on the block because Yosys merges identical flops.
+    /* verilator lint_off UNUSEDSIGNAL */
+    set_t ahead_set;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign ahead_set = sets.view(tag_pipe[ALIGN_DELAY-2]);
+
+    (* keep *)
+    always_ff @(posedge clk_dsp) begin
+      source_mlse    <= {LANE_GROUPS{ahead_set.mlse.enable}};
+      source_precode <= {LANE_GROUPS{ahead_set.ctrl.precode_en}};
+    end
   end else begin : g_direct
     assign aligned_valid = slc_dec.valid;
     assign aligned_tag   = slc_dec.tag;
     assign aligned_sym   = slc_dec.sym;
     assign aligned_flag  = slc_dec.flag;
+
+    // The slicer output is registered already, so SR reads the fields in the same cycle
+    assign source_mlse    = '0;
+    assign source_precode = {LANE_GROUPS{select_set.ctrl.precode_en}};
   end
 
   // SOURCE SELECT
@@ -82,8 +102,13 @@ module stg_decode
 
     always_comb begin
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        source_sym[lane]  = use_mlse ? mlse_blk.data[lane][SYM_W-1:0] : aligned_sym[lane];
-        source_flag[lane] = use_mlse ? mlse_blk.data[lane][MLSE_FLAG] : aligned_flag[lane];
+        if (source_mlse[lane/COPY_LANES]) begin
+          source_sym[lane]  = mlse_blk.data[lane][SYM_W-1:0];
+          source_flag[lane] = mlse_blk.data[lane][MLSE_FLAG];
+        end else begin
+          source_sym[lane]  = aligned_sym[lane];
+          source_flag[lane] = aligned_flag[lane];
+        end
       end
     end
 
@@ -97,7 +122,7 @@ module stg_decode
 
     // SR has no MLSE and no reliability output, so the MLSE port and the slicer flags are unread
     logic unused_mlse;
-    assign unused_mlse = ^{mlse_blk.valid, mlse_blk.tag, mlse_blk.data, aligned_flag};
+    assign unused_mlse = ^{mlse_blk.valid, mlse_blk.tag, mlse_blk.data, aligned_flag, source_mlse};
   end
 
   // The errors feed the clock recovery and adaptation only
@@ -125,7 +150,7 @@ module stg_decode
 
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (select_set.ctrl.precode_en) begin
+      if (source_precode[lane/COPY_LANES]) begin
         decoded_bits[lane]        = gray_bits(source_sym[lane] + prior_sym[lane]);
         decoded_reliability[lane] = source_flag[lane] || prior_flag[lane];
       end else begin
@@ -170,6 +195,29 @@ module stg_decode
     order_reliability <= decoded_reliability;
   end
 
+  // Copies of the valid and of the order fields, one per group of output lanes. The fields
+  // are read from the set of the block entering the stage, which is the set that order_tag
+  // names from the next edge on. The keep sits on the blocks because Yosys merges identical
+  // flops.
+  logic [LANE_GROUPS-1:0] order_valid_copy;
+  logic [LANE_GROUPS-1:0] order_lane_rev;
+  logic [LANE_GROUPS-1:0] order_bit_swap;
+
+  (* keep *)
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      order_valid_copy <= '0;
+    end else begin
+      order_valid_copy <= {LANE_GROUPS{decoded_valid}};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_dsp) begin
+    order_lane_rev <= {LANE_GROUPS{select_set.ctrl.lane_rev}};
+    order_bit_swap <= {LANE_GROUPS{select_set.ctrl.bit_swap}};
+  end
+
   // TRANSMIT ORDER TAP
   assign bits_blk.valid = order_valid;
   assign bits_blk.tag   = order_tag;
@@ -179,18 +227,16 @@ module stg_decode
   bits_t [LANES-1:0] placed_bits;
   logic  [LANES-1:0] placed_reliability;
 
-  assign order_set = sets.view(order_tag);
-
   always_comb begin
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      if (order_set.ctrl.lane_rev) begin
+      if (order_lane_rev[lane/COPY_LANES]) begin
         placed_bits[lane]        = order_bits[LANES-1-lane];
         placed_reliability[lane] = order_reliability[LANES-1-lane];
       end else begin
         placed_bits[lane]        = order_bits[lane];
         placed_reliability[lane] = order_reliability[lane];
       end
-      if (order_set.ctrl.bit_swap) begin
+      if (order_bit_swap[lane/COPY_LANES]) begin
         placed_bits[lane] = {placed_bits[lane][0], placed_bits[lane][1]};
       end
     end
@@ -204,9 +250,11 @@ module stg_decode
       rx_data        <= '0;
       rx_reliability <= '0;
     end else begin
-      rx_valid       <= order_valid;
-      rx_data        <= order_valid ? placed_bits : '0;
-      rx_reliability <= order_valid ? placed_reliability : '0;
+      rx_valid <= order_valid;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        rx_data[SYM_W*lane+:SYM_W] <= order_valid_copy[lane/COPY_LANES] ? placed_bits[lane] : '0;
+        rx_reliability[lane] <= order_valid_copy[lane/COPY_LANES] && placed_reliability[lane];
+      end
     end
   end
 
