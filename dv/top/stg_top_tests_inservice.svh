@@ -7,6 +7,7 @@ localparam int INSERVICE_LONG_TRACK = 4096;  // t_track that covers a commit wai
 localparam int STEADY_CYCLES = 2000;
 localparam int POST_CYCLES = 1000;
 localparam int MIN_REFERENCE_ERRORS = 50;
+localparam int REFERENCE_LANES = 160;  // lane count the reference minimum is given for
 localparam int INSERVICE_BRINGUP_WAIT = 40000;
 localparam int REACQUIRE_LIMIT = 20000;
 localparam int TRACE_KEEP = 40000;
@@ -78,6 +79,14 @@ function automatic void step_reset();
   step_min = PI_STEPS;
   step_max = -PI_STEPS;
   step_cycles = 0;
+endfunction
+
+// The minimum of 50 reference errors bounds the error rate from below, 50 in 2,000 cycles of
+// 160 lanes or 1.6e-4 per symbol, so that the noise is on at its operating level. A window of
+// fewer lanes holds proportionally fewer symbols at the same rate, so the minimum is scaled by
+// the lane count and rounded up; at 160 lanes it stays 50.
+function automatic longint reference_minimum();
+  return (longint'(MIN_REFERENCE_ERRORS) * LANES + REFERENCE_LANES - 1) / REFERENCE_LANES;
 endfunction
 
 // Error trace, flip edges and phase-code steps, sampled once per cycle
@@ -607,7 +616,9 @@ task automatic test_inservice_order(variant_e variant);
   steady_errors(errors);
   $display("after both rounds: %0d errors in %0d cycles, %0d before", errors, STEADY_CYCLES,
            reference);
-  expect_that(reference >= MIN_REFERENCE_ERRORS, $sformatf("%0d reference errors", reference));
+  expect_that(reference >= reference_minimum(), $sformatf(
+              "%0d reference errors, at least %0d needed at %0d lanes", reference,
+              reference_minimum(), LANES));
   expect_that(errors <= 2 * reference, $sformatf(
               "%0d errors after the rounds, more than twice the %0d before", errors, reference));
 endtask
