@@ -36,6 +36,47 @@ task automatic seq_arm(int event_bit);
   seq_irq_cycle = -1;
 endtask
 
+// WINDOW TRACE
+
+// With +trace_windows, one line per lock window judged by the model: the window, the loop, the
+// AGC, the sequencer state and the working taps and levels
+bit seq_tracing = 1'b0;
+longint seq_traced_edge = -1;
+
+// Fields are copied out one at a time, because Verilator formats an indexed member of a packed
+// struct argument with the wrong width
+function automatic string coef_text(coef_grp_t coef);
+  string text = "taps";
+  for (int tap = 0; tap < NT; tap++) begin
+    coef_t value = coef.ffe[tap];
+    text = {text, $sformatf(" %0d", int'(value))};
+  end
+  text = {text, $sformatf(", feedback %0d, levels", int'(coef.feedback))};
+  for (int level = 0; level < 4; level++) begin
+    level_t value = coef.level[level];
+    text = {text, $sformatf(" %0d", int'(value))};
+  end
+  return text;
+endfunction
+
+task automatic seq_trace_windows();
+  if (seq_tracing || !$test$plusargs("trace_windows")) return;
+  seq_tracing = 1'b1;
+  fork
+    forever begin
+      @(posedge clk_dsp);
+      if (model == null || !model_on || model.judged.size() == 0) continue;
+      if (model.judged[$].judged_edge == seq_traced_edge) continue;
+      seq_traced_edge = model.judged[$].judged_edge;
+      $display("window %0d: %s, slips %0d, closed %0d/16, mean %0d, lock %0d, f %0d, pi_code %0d, vga %0d, agc mean %0d, sd %0d, %s",
+               seq_traced_edge, model.seq.state.name(), model.judged[$].slips, model.judged[$].closed,
+               model.judged[$].mean, model.judged[$].lock, int'($signed(model.loop.freq)), pi_code,
+               model.agc.vga_code, model.agc.mean, model.agc.signal_detect,
+               coef_text(model.sets[model.work_tag].coef));
+    end
+  join_none
+endtask
+
 // CONFIGURATION WORDS
 
 function automatic logic [31:0] seq_timer_word(int low, int high);
@@ -306,6 +347,7 @@ task automatic test_seq_los(variant_e variant);
   if (!needs(variant)) return;
   watchdog_limit = 2 * (BRINGUP_LIMIT + 8000) + 30000;
   seq_measure_target(taps);
+  seq_trace_windows();
 
   // Signal lost halfway through FFE, before the sequencer is trained
   seq_prepare(taps, 0, int'(ctrl_default(VARIANT).t_ffe));
