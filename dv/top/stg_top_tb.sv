@@ -494,6 +494,7 @@ module stg_top_tb;
   `include "stg_top_tests_mlse.svh"
   `include "stg_top_tests_inservice.svh"
   `include "stg_top_tests_seq.svh"
+  `include "stg_top_tests_track_noise.svh"
 
   // RUN
 
@@ -507,6 +508,7 @@ module stg_top_tb;
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_seq_test(test_name, found);
     if (!found) run_inservice_test(test_name, found);
+    if (!found) run_track_noise_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
