@@ -765,7 +765,7 @@ module stg_cdr_tb;
     set_t   shifted;
     longint lock_time;
     real    noise = (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
-    int     threshold = (VARIANT == VARIANT_LR) ? 14 : 24;
+    int     threshold = int'(acquisition.ctrl.eye_thr);
     void'($value$plusargs("noise_rms=%f", noise));
     void'($value$plusargs("eye_thr=%d", threshold));
     acquisition.ctrl.eye_thr = 8'(threshold);
