@@ -556,20 +556,29 @@ Eye runs and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Away from the eye the detector's S-curve has stable false zeros and stays small over much
-of the UI, so slips are found from the eye instead. Each block taken in updates the eye
-state ``E`` (1 open, 0 closed, reset 0):
+of the UI, so slips are found from the eye instead. The eye is judged on the closed counts
+of the last ``CDR_EYE_BLOCKS`` = 8 blocks taken in. With ``W`` the sum of ``c`` over the block
+and the seven blocks taken in before it (blocks before the DSP reset count as 0), each
+block taken in updates the eye state ``E`` (1 open, 0 closed, reset 0):
 
-* ``E = 1`` if ``c < eye_open``;
-* otherwise ``E = 0`` if ``c > eye_closed``;
+* ``E = 1`` if ``W < eye_open``;
+* otherwise ``E = 0`` if ``W > eye_closed``;
 * otherwise ``E`` holds.
 
-Blocks that are not taken in leave ``E`` and the run state unchanged. An open run is a
-sequence of blocks taken in with ``E = 1``, and a closed run one with ``E = 0``. With
-``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of ``pd_in`` is late when ``S <
-0``, early when ``S > 0`` and none when ``S = 0`` (the detector is negative when sampling
-late). The entry side of an open run is the side of the sum over its first R blocks, and
-its exit side the side of the sum over its last R blocks; a run shorter than R uses all
-its blocks for both.
+``W`` is 8 bits unsigned (0 to 128). Blocks that are not taken in leave ``W``, ``E`` and the
+run state unchanged and do not enter the sum. A single block of 16 lanes cannot tell a noisy
+eye from a closed one (see `Measured eye and detector under noise`_), so the sum is taken
+over 128 lane decisions.
+
+An open run is a sequence of blocks taken in with ``E = 1``, and a closed run one with ``E =
+0``. With ``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of ``pd_in`` is late when
+``S < 0``, early when ``S > 0`` and none when ``S = 0`` (the detector is negative when
+sampling late). The entry side of an open run is the side of the sum over its first R
+blocks. Because ``W`` reaches ``eye_closed`` up to seven blocks after the phase has left the
+eye, the exit side of an open run is the side of the sum over the R blocks that precede its
+last ``CDR_EYE_BLOCKS - 1`` = 7 blocks. An open run shorter than R + 7 blocks uses its first
+min(R, length) blocks for the exit side, and one shorter than R uses all its blocks for the
+entry side.
 
 A closed run is judged once the open run after it has its entry side, that is on its
 R-th block, or on its last block if it is shorter:
@@ -584,9 +593,10 @@ Because a closed run is judged rather than an open one, a single slip out of loc
 even though the open run before it began at acquisition. With the default ``lol_slips`` of
 1, one slip ends lock.
 
-The state is a pending flag, the exit side of the last open run (reset none), the entry
-sum and count of the current open run and the ``pd_in`` of its previous block. On a block
-taken in, with ``E`` before and after the block:
+The state is the last seven closed counts and ``W``, ``E``, a pending flag, the exit side
+of the last open run (reset none), the entry sum and count of the current open run, the
+``pd_in`` of its last R + 7 blocks and their count (saturating at R + 7). All of it resets
+to 0. On a block taken in, with ``E`` before and after the block:
 
 .. list-table:: Run classifier per block taken in
    :header-rows: 1
@@ -595,16 +605,27 @@ taken in, with ``E`` before and after the block:
      - action
    * - 0, 1
      - a new open run: entry sum = ``pd_in``, count = 1, pending = (stored exit side is
-       not none)
+       not none); the history holds ``pd_in`` alone
    * - 1, 1
      - if count < R: add ``pd_in`` to the entry sum and count it; if pending and the count
-       reaches R, judge with the stored exit side and the entry side, and clear pending
+       reaches R, judge with the stored exit side and the entry side, and clear pending;
+       shift ``pd_in`` into the history
    * - 1, 0
      - the open run ended with the previous block: if pending, judge with the entry sum so
-       far and clear pending; store the exit side of the sum of ``pd_in`` of the run's last
-       min(R, length) blocks
+       far and clear pending; store the exit side of the sum of the oldest min(R, length)
+       entries of the history, where length is the history count
    * - 0, 0
      - nothing
+
+Every field is read from the set of the block being taken in, so a commit, a gear shift or
+a flip into or out of manual mode changes ``eye_open`` and ``eye_closed`` from the first
+block with the new tag, and leaves ``W``, ``E`` and the run state as they are. A closed run
+that spans a flip is judged by the rule above with the fields of the judging block. An
+escape ramp, manual mode and the aid's gear do not change the classifier; they only decide
+whether a classified slip is masked or acts (see below). While ``cdr_hold`` is 1 (the
+sequencer's wait for a signal after a loss of signal included) no block is taken in, so the
+classifier holds, and it continues from the same state with the first block taken in
+afterwards. Only the DSP reset clears it.
 
 The acquisition preset's ``faid_step`` of 255 steps ``f`` by about a quarter code per
 cycle per slip, so from 300 ppm at 160 lanes (6.144 codes per cycle) about 25 slips bring
@@ -706,7 +727,7 @@ apply to was captured on edge n + 3.
 Measured S-curve and eye
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The defaults of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` come from a
+The S-curve and the eye without noise come from a
 sweep of the phase code over all 128 codes in the clock-recovery unit testbench, with the
 channel of the pulse tables, at 32 lanes, zero ppm and no noise, 200 blocks per code. The
 slicer had the preset taps of the test cases (LR with the MLSE off). ``c`` is the mean over
@@ -737,11 +758,118 @@ the table and checks nothing, so it is not in the test list.
      - 13.8, 119.9
      - none
 
-With the preset taps, the eye is open at ``c`` = 0 over about 20 codes around the eye
-centre, and the false zeros read a mean ``c`` of 7 to 10, so ``eye_open`` = 1 (open at
-``c`` = 0) and ``eye_closed`` = 6 separate them with margin for noise. ``lock_eye_thr`` = 48
-(3 lanes on average) sits between. With only the main tap the eye does not open, so
-acquisition needs the preset taps.
+With the preset taps and no noise, the eye is open at ``c`` = 0 over about 20 codes
+around the eye centre and the false zeros read a mean ``c`` of 7 to 10. Over codes 0 to 10 the mean ``c``
+is at least 7.1 in LR and 8.8 in SR. With only the main
+tap the eye does not open, so acquisition needs the preset taps.
+
+Measured eye and detector under noise
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` (12,
+40, 56 and 88 in LR, 16, 24, 48 and 88 in SR) come from the clock-recovery unit testbench
+at 32 lanes (``+TEST=slip_stats`` with ``+block_trace``), locked at the eye centre in the
+tracking gear at 0 ppm, with white noise at the ADC input. Each run traced 30,000 blocks at
+the loop filter input (20,000 in SR at 4.0 codes rms). ``W`` is the eight-block sum of the
+rule above, computed from the traced ``c``. The per-block classifier of the earlier rule
+(``E`` from one block, ``eye_open`` 1, ``eye_closed`` 6) was replayed from the same traces
+and gave exactly the slips that the RTL counted.
+
+.. list-table:: Eye and detector at the eye centre under noise, 32 lanes, ``eye_thr`` 12
+   :header-rows: 1
+
+   * - variant, noise (codes rms)
+     - slicer symbol error rate
+     - mean ``c``, share of blocks with ``c`` > 6
+     - ``pd_sum`` mean, standard deviation, largest magnitude
+     - closed blocks and closed runs with one-block ``E``
+     - ``W`` mean, standard deviation, largest
+   * - LR, 3.0
+     - 1.0e-3
+     - 1.27, 4.7e-4
+     - 0.1, 128, 532
+     - 56 in 14 runs of 1 to 12 blocks
+     - 10.2, 3.2, 24
+   * - LR, 3.35
+     - 3.2e-3
+     - 1.87, 2.4e-3
+     - 0.1, 142, 636
+     - 533 in 73 runs of up to 53 blocks
+     - 14.9, 3.8, 33
+   * - SR, 3.6
+     - 9.0e-4
+     - 3.20, 2.9e-2
+     - 0.0, 173, 728
+     - 14,668 in 463 runs of up to 261 blocks
+     - 25.6, 4.6, 44
+   * - SR, 4.0
+     - 2.6e-3
+     - 3.98, 8.2e-2
+     - -0.3, 192, 782
+     - 17,613 of 20,000 in 215 runs of up to 414 blocks
+     - 31.8, 5.0, 52
+
+With a one-block ``E`` the closed runs are long because ``E`` reopens only on a block with
+``c`` = 0 (27 percent of blocks in LR at 1.0e-3, 3 percent in SR). The 2-block side sums are
+Gaussian to 4 standard deviations (180, 201, 246 and 272), the sums of successive blocks
+are uncorrelated (below 0.02), and in the first three runs the replay judged 14, 73 and 461
+closed runs, of which 8, 30 and 223 were counted as slips. A dead band on the side sums
+does not separate them, because the forced slips of the same runs had side sums as small as
+98, within the noise. At ``eye_thr`` 16 the SR ``W`` had a mean, standard deviation and
+largest value of 11.6, 3.4 and 27 at 3.6 codes rms and 16.2, 3.8 and 32 at 4.0.
+
+``W`` follows the binomial law of 128 lane decisions (its standard deviations are those of
+the table within 3 percent). Taking the per-lane probability from the mean ``c``, a block
+closes the eye at the centre with the probabilities below. The SR rows use the SR reset
+values, with the mean ``c`` at ``eye_thr`` 16 measured in runs like those of the table
+(1.45 at 3.6 codes rms, 2.02 at 4.0).
+
+.. list-table:: Closing by noise at the eye centre with the reset values, one block every 3.012 ns
+   :header-rows: 1
+
+   * - variant, symbol error rate
+     - per block
+     - mean time between closings
+   * - LR, 1.0e-3
+     - 7e-29
+     - 4e19 s
+   * - LR, 3.2e-3
+     - 1e-20
+     - 2e11 s (7,000 years)
+   * - SR, 9.0e-4
+     - 4e-19
+     - 8e9 s (250 years)
+   * - SR, 2.6e-3
+     - 2e-13
+     - 1.4e4 s (4 hours)
+
+A closing at the centre is judged as a slip only when the two side sums have opposite
+signs, which for independent noise sums is half of them, so the mean time between false
+slips is twice the mean time between closings.
+
+No single set of values serves both variants. The SR eye under noise has 20 to 25 percent
+of its lanes beyond 12 codes, against 44 percent in the LR closed region without noise
+(mean ``c`` of 7.1 over codes 0 to 10), and at ``eye_thr`` 12 the SR closings came every
+10 s at 9.0e-4 and every 3 ms at 2.6e-3 with the LR values. At 16 the LR false zeros read
+only 4.6 lanes, below ``lock_eye_thr``. In SR, ``eye_closed`` above 48 removed no further
+closing in the traces but missed forced slips, because ``W`` then crosses it too far from
+the eye for the exit side.
+
+Real slips were classified in the right direction and once each, with the reset values of
+each variant: one UI of phase in 64 cycles each way in LR at 3.0 codes rms (closed runs of
+35 and 34 blocks, smallest side sum 98) and in SR at 3.6 and 4.0 codes rms (35 to 39
+blocks, smallest side sum 213), and in LR at 3.0 codes rms the step from 0 to +200 ppm in
+the tracking gear, which slipped 100 times in 16,384 cycles, every one a late slip, with
+closed runs of 91 to 118 blocks. The SR step was not traced with the SR values.
+In the first 6,000 blocks of an acquisition at +300 ppm without noise (``acquire_p300ppm``
+from code 0), the rule found the four late slips that the RTL counted in each variant, each
+3 to 15 blocks earlier, and in LR one more late slip at the start (SR replayed with the LR
+values, since the trace was at ``eye_thr`` 12).
+``lock_eye_thr`` = 88 (5.5 lanes on average) lies above the SR eye at 2.6e-3 (4.0 lanes at
+``eye_thr`` 12, 2.0 at 16) and below the LR false zeros without noise (7.1 lanes, 113) and
+the SR false zeros at ``eye_thr`` 16 (6.9 lanes, 110). These figures come from a replay of
+traced runs of the present design; the rule has not run in closed loop, so its effect on
+acquisition, escape and the aid, and the figures at 160 lanes, are not yet measured.
 
 Adaptation
 ----------
@@ -1046,11 +1174,7 @@ with the following statistic.
 * The line carries PRBS31 at zero ppm with white noise at the ADC input, 3.5 codes rms in
   SR and 3.0 in LR, which gives a symbol error rate of about 7e-4 in SR and 4e-4 in LR
   with the MLSE on (about 110 and 65 errors per 1,000 cycles at 160 lanes), so that every
-  window holds enough errors to compare. ``eye_thr`` is raised to 24 (SR) and 16 (LR) for
-  this noise. At the default of 12 an open eye reads closed on a few percent of blocks, and
-  the run classifier then finds slips that did not happen (the SR loop slipped
-  continuously at 32 lanes, and at 14 one false slip in LR ended lock after a gear shift). In LR at 3.2 codes rms and ``eye_thr`` 18, a forced ramp of
-  3 UI did not end lock.
+  window holds enough errors to compare. The clock recovery runs with its reset values.
 * The reference window is the 2,000 cycles of output that end when COMMIT is written, and
   it must hold at least 50 errors.
 * The checked window is the 1,000 cycles of output that start with the first block of the
@@ -1294,8 +1418,8 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [0] cdr_manual, [14:8] manual_code, [19:16] ctle_code
      - 0, 0, 8
    * - 14
-     - [7:0] eye_thr, [12:8] eye_open, [20:16] eye_closed, [31:24] lock_eye_thr
-     - 12, 1, 6, 48
+     - [7:0] eye_thr, [15:8] eye_open, [23:16] eye_closed, [31:24] lock_eye_thr
+     - 12, 40, 56, 88 / 16, 24, 48, 88
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
      - 10, 1, 1, 128

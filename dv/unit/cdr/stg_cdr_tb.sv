@@ -790,6 +790,103 @@ module stg_cdr_tb;
     watch_windows("track_gear: second tracking gear", 8, shifted.ctrl);
   endtask
 
+  // BLOCK TRACE
+  // With +block_trace every block at the loop filter input prints one BLOCK line: cycle,
+  // taken in, tag, pd_in, c, E after the block, late and early slip, ramp applied, distance
+  // from the eye centre in codes, f, then c at each of TRACE_THRESHOLD. The closed counts
+  // are formed from the slicer errors and delayed to the detector's stage 3.
+  localparam int TRACE_THRESHOLDS = 6;
+  localparam int TRACE_THRESHOLD[TRACE_THRESHOLDS] = '{12, 14, 16, 20, 24, 32};
+  localparam int TRACE_DELAY = 2;  // slicer output to stage 3 of the detector
+
+  bit block_trace = 1'b0;
+  int trace_count[TRACE_DELAY][TRACE_THRESHOLDS];
+  longint trace_mismatches = 0;
+
+  // The variables of an always block are static, so each one is set before its use
+  always @(posedge clk_dsp) begin
+    int stage_3[TRACE_THRESHOLDS];
+    int at_eye_thr;
+    int count;
+    int magnitude;
+    string counts;
+    stage_3 = trace_count[TRACE_DELAY-1];
+    for (int d = TRACE_DELAY - 1; d > 0; d--) trace_count[d] = trace_count[d-1];
+    for (int t = 0; t < TRACE_THRESHOLDS; t++) begin
+      count = 0;
+      for (int k = 0; k < EYE_LANES; k++) begin
+        magnitude = int'(dec.err[k]);
+        if (magnitude < 0) magnitude = -magnitude;
+        if (magnitude > TRACE_THRESHOLD[t]) count++;
+      end
+      trace_count[0][t] = count;
+    end
+    if (block_trace && rst_dsp_n && u_cdr.sum_valid) begin
+      counts = "";
+      at_eye_thr = -1;
+      for (int t = 0; t < TRACE_THRESHOLDS; t++) begin
+        counts = {counts, $sformatf(" %0d", stage_3[t])};
+        if (TRACE_THRESHOLD[t] == int'(u_cdr.eye_thr)) at_eye_thr = stage_3[t];
+      end
+      if (at_eye_thr >= 0 && at_eye_thr != int'(u_cdr.closed)) trace_mismatches++;
+      $display("BLOCK %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d%s", cycle, u_cdr.take,
+               u_cdr.sum_tag, u_cdr.pd_in, u_cdr.closed, u_cdr.u_freq.eye_next, u_cdr.late,
+               u_cdr.early, u_cdr.ramp_apply, (pi != null) ? eye_distance() : 0, u_cdr.freq,
+               counts);
+    end
+  end
+
+  function automatic void mark(string label);
+    $display("MARK %0d %s symbols %0d errors %0d sink_slips %0d slips %0d late %0d early", cycle,
+             label, sink.symbols, sink.symbol_errors, sink.slips, slips_late_seen,
+             slips_early_seen);
+  endfunction
+
+  // Statistics of the eye state and the detector under noise while locked in the tracking
+  // gear, then real slips under the same noise: one UI of phase each way in 64 cycles, and
+  // frequency steps. Lock is acquired without noise; the run prints only, checking that the
+  // traced closed counts match the detector's.
+  task automatic test_slip_stats();
+    longint lock_time;
+    real noise = 0.0;
+    int blocks = 100000;
+    void'($value$plusargs("stat_noise=%f", noise));
+    void'($value$plusargs("stat_blocks=%d", blocks));
+    data_at_flip = 1'b1;
+    start_loop(eye_centre(), 0.0, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "slip_stats: lock at the eye");
+    if (lock_time < 0) return;
+    flip_to(tracking_set());
+    wait_cycles(3000);
+    channel.noise_rms = noise;
+    wait_cycles(2000);
+    sink.armed = 1'b1;
+    wait_cycles(1000);
+    block_trace = 1'b1;
+    mark("stats");
+    wait_cycles(blocks);
+    mark("fast_late");
+    phase_push  = 2;
+    push_cycles = 64;
+    wait_cycles(4000);
+    mark("fast_early");
+    phase_push  = -2;
+    push_cycles = 64;
+    wait_cycles(4000);
+    mark("step_p200");
+    channel.ppm = 200.0;
+    wait_cycles(16384);
+    mark("step_m100");
+    channel.ppm = -100.0;
+    wait_cycles(16384);
+    mark("end");
+    block_trace = 1'b0;
+    $display("slip_stats: %0d traced blocks disagree with the detector's closed count",
+             trace_mismatches);
+    expect_that(trace_mismatches == 0, "slip_stats: traced closed counts match the detector");
+  endtask
+
   // AGC AND SIGNAL DETECT
   localparam real VGA_STEP_DB = 0.25;
 
@@ -930,6 +1027,7 @@ module stg_cdr_tb;
       "track_jitter_p200": test_track_jitter(200.0);
       "track_jitter_m200": test_track_jitter(-200.0);
       "track_gear": test_track_gear();
+      "slip_stats": test_slip_stats();
       "agc_up": check_agc(16);
       "agc_down": check_agc(-16);
       "sigdet": test_sigdet();
@@ -941,9 +1039,10 @@ module stg_cdr_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sweep";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
-    taps  = new({cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"});
-    set0  = set_default(VARIANT);
-    set1  = set0;
+    block_trace = $test$plusargs("block_trace");
+    taps = new({cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"});
+    set0 = set_default(VARIANT);
+    set1 = set0;
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_test(test_name);
