@@ -533,7 +533,8 @@ A step floored to the LSB of ``f`` turns every sum below ``2^(ki - 16)`` into 0 
 which with ``ki`` = 25 left a static phase error of about 4 codes.
 
 ``r`` is the escape ramp (``esc_step << 12`` while a ramp applies to the block, else 0),
-and the slips are those classified on the same block (see `Eye runs and cycle slips`_).
+and the slips are those classified when the same block is taken in (see `Eye runs and
+cycle slips`_).
 For a block that the ramp applies to, the loop filter uses 0 in place of ``pd_in`` (so
 ``p = clamp(r)`` and ``i = 0``); the eye state, the run classifier and the lock window
 still use ``pd_in``. Otherwise the detector at a false zero pulls against the ramp, and at
@@ -557,28 +558,35 @@ Eye runs and cycle slips
 
 Away from the eye the detector's S-curve has stable false zeros and stays small over much
 of the UI, so slips are found from the eye instead. The eye is judged on the closed counts
-of the last ``CDR_EYE_BLOCKS`` = 8 blocks taken in. With ``W`` the sum of ``c`` over the block
-and the seven blocks taken in before it (blocks before the DSP reset count as 0), each
-block taken in updates the eye state ``E`` (1 open, 0 closed, reset 0):
+of ``CDR_EYE_BLOCKS`` = 8 blocks taken in, and the run classifier works on the block taken
+in ``CDR_EYE_LAG`` = 4 blocks earlier, so that the eight blocks lie around the block it
+classifies. Blocks are numbered in the order they are taken in, from 0 after the DSP
+reset. When block n is taken in:
+
+* ``W`` is the sum of ``c`` over blocks n - 7 to n, 8 bits unsigned (0 to 128);
+* the classified block is n - 4, and ``pd_d`` is its ``pd_in``.
+
+The eye state ``E`` (1 open, 0 closed, reset 0) is updated on blocks 7 and later only:
 
 * ``E = 1`` if ``W < eye_open``;
 * otherwise ``E = 0`` if ``W > eye_closed``;
 * otherwise ``E`` holds.
 
-``W`` is 8 bits unsigned (0 to 128). Blocks that are not taken in leave ``W``, ``E`` and the
-run state unchanged and do not enter the sum. A single block of 16 lanes cannot tell a noisy
-eye from a closed one (see `Measured eye and detector under noise`_), so the sum is taken
-over 128 lane decisions.
+On blocks 0 to 6 ``E`` holds, so a partly filled sum never opens the eye. Blocks that are
+not taken in leave ``W``, ``E``, the fill count and the run state unchanged and do not
+enter the sum or the delay. A single block of 16 lanes cannot tell a noisy eye from a
+closed one (see `Measured eye and detector under noise`_), so the sum is taken over 128
+lane decisions.
 
-An open run is a sequence of blocks taken in with ``E = 1``, and a closed run one with ``E =
-0``. With ``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of ``pd_in`` is late when
-``S < 0``, early when ``S > 0`` and none when ``S = 0`` (the detector is negative when
-sampling late). The entry side of an open run is the side of the sum over its first R
-blocks. Because ``W`` reaches ``eye_closed`` up to seven blocks after the phase has left the
-eye, the exit side of an open run is the side of the sum over the R blocks that precede its
-last ``CDR_EYE_BLOCKS - 1`` = 7 blocks. An open run shorter than R + 7 blocks uses its first
-min(R, length) blocks for the exit side, and one shorter than R uses all its blocks for the
-entry side.
+An open run is a sequence of classified blocks with ``E = 1`` after them, and a closed run
+one with ``E = 0``. With ``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of
+``pd_d`` is late when ``S < 0``, early when ``S > 0`` and none when ``S = 0`` (the detector
+is negative when sampling late). The entry side of an open run is the side of the sum over
+its first R blocks, or over all its blocks if it is shorter. Its exit side is taken where
+``W`` last rose past ``eye_open`` within the run: it is the side of the sum over the last
+min(R, k) blocks of the run up to and including its last block with ``W < eye_open``, where
+k is the number of blocks of the run up to that block. Every open run has such a block,
+since it opens on one.
 
 A closed run is judged once the open run after it has its entry side, that is on its
 R-th block, or on its last block if it is shorter:
@@ -593,10 +601,12 @@ Because a closed run is judged rather than an open one, a single slip out of loc
 even though the open run before it began at acquisition. With the default ``lol_slips`` of
 1, one slip ends lock.
 
-The state is the last seven closed counts and ``W``, ``E``, a pending flag, the exit side
-of the last open run (reset none), the entry sum and count of the current open run, the
-``pd_in`` of its last R + 7 blocks and their count (saturating at R + 7). All of it resets
-to 0. On a block taken in, with ``E`` before and after the block:
+The state is the last seven closed counts and their sum, a fill count of the blocks taken
+in (saturating at 7), the ``pd_in`` of the last ``CDR_EYE_LAG`` blocks, ``E``, a pending
+flag, the exit side of the last open run (reset none), the entry sum and count of the
+current open run, the ``pd_d`` of its last R blocks and the exit side noted in it (the
+snapshot, reset none). All of it resets to 0. On a block taken in, with ``E`` before and
+after the block:
 
 .. list-table:: Run classifier per block taken in
    :header-rows: 1
@@ -604,39 +614,45 @@ to 0. On a block taken in, with ``E`` before and after the block:
    * - ``E`` before, after
      - action
    * - 0, 1
-     - a new open run: entry sum = ``pd_in``, count = 1, pending = (stored exit side is
-       not none); the history holds ``pd_in`` alone
+     - a new open run: entry sum = ``pd_d``, count = 1, pending = (stored exit side is
+       not none); the last R blocks hold ``pd_d`` alone; snapshot = side of ``pd_d``
    * - 1, 1
-     - if count < R: add ``pd_in`` to the entry sum and count it; if pending and the count
+     - if count < R: add ``pd_d`` to the entry sum and count it; if pending and the count
        reaches R, judge with the stored exit side and the entry side, and clear pending;
-       shift ``pd_in`` into the history
+       shift ``pd_d`` into the last R blocks; if ``W < eye_open``, snapshot = side of the
+       sum of the last R blocks (those of this run only)
    * - 1, 0
-     - the open run ended with the previous block: if pending, judge with the entry sum so
-       far and clear pending; store the exit side of the sum of the oldest min(R, length)
-       entries of the history, where length is the history count
+     - the open run ended with the previous classified block: if pending, judge with the
+       entry sum so far and clear pending; stored exit side = snapshot
    * - 0, 0
      - nothing
 
-Every field is read from the set of the block being taken in, so a commit, a gear shift or
-a flip into or out of manual mode changes ``eye_open`` and ``eye_closed`` from the first
-block with the new tag, and leaves ``W``, ``E`` and the run state as they are. A closed run
-that spans a flip is judged by the rule above with the fields of the judging block. An
-escape ramp, manual mode and the aid's gear do not change the classifier; they only decide
-whether a classified slip is masked or acts (see below). While ``cdr_hold`` is 1 (the
-sequencer's wait for a signal after a loss of signal included) no block is taken in, so the
-classifier holds, and it continues from the same state with the first block taken in
-afterwards. Only the DSP reset clears it.
+The ``W`` and ``eye_open`` of the snapshot are those of block n. Every field is read from
+the set of block n, so a commit, a gear shift or a flip into or out of manual mode changes
+``eye_open`` and ``eye_closed`` from the first block with the new tag, and leaves ``W``,
+``E`` and the run state as they are. A closed run that spans a flip is judged by the rule
+above with the fields of the judging block. An escape ramp, manual mode and the aid's gear
+do not change the classifier; they only decide whether a classified slip is masked or acts
+(see below). While ``cdr_hold`` is 1 (the sequencer's wait for a signal after a loss of
+signal included) no block is taken in, so the classifier holds, and it continues from the
+same state with the first block taken in afterwards. Only the DSP reset clears it.
+
+At the eye centre and symbol error rates up to 3e-3, a burst of fully closed blocks
+(``c`` = 16) of up to 2 blocks in LR and 1 block in SR leaves ``E`` open. A longer burst
+closes it, and the closed run is then judged like any other, which counts a slip about
+half the time.
 
 The acquisition preset's ``faid_step`` of 255 steps ``f`` by about a quarter code per
 cycle per slip, so from 300 ppm at 160 lanes (6.144 codes per cycle) about 25 slips bring
 ``f`` into the loop's own pull-in range.
 
-A slip is counted, drives the aid and appears on the ``slip_late`` or ``slip_early``
-output one cycle after its block is at the loop filter input, unless it is masked. Slips
-are masked while an escape ramp is on and for ``CDR_ESCAPE_DELAY`` = 32 cycles after it
-ends; a masked slip has no effect. Slips are counted in both gears and in manual mode; the
-aid acts only when ``faid_en`` of the block's set is 1 (acquisition gear) and not in manual
-mode.
+A slip is classified when block n is taken in, four blocks taken in after the block it
+was found on. It is counted, drives the aid and appears on the ``slip_late`` or
+``slip_early`` output one cycle after block n is at the loop filter input, unless it is
+masked. Slips are masked while an escape ramp is on and for ``CDR_ESCAPE_DELAY`` = 32
+cycles after it ends; a masked slip has no effect. Slips are counted in both gears and in
+manual mode; the aid acts only when ``faid_en`` of block n's set is 1 (acquisition gear)
+and not in manual mode.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -644,7 +660,9 @@ Lock detector
 A lock window is ``2^lock_window`` blocks taken in, counted by its own counter that
 advances with each block taken in at the loop filter input and resets to 0. Over a window
 the detector accumulates ``P`` = sum of ``pd_in`` and ``C`` = sum of ``c``, counts the
-slips (saturating at 255) and notes ``f`` at the start. The window ends on the block at
+slips classified when its blocks are taken in (saturating at 255) and notes ``f`` at the
+start. A slip found on one of the last four blocks of a window is therefore counted in the
+next window. The window ends on the block at
 which the count reaches at least ``2^lock_window - 1``, using that block's set, and is
 judged on the next cycle with:
 
@@ -767,7 +785,7 @@ Measured eye and detector under noise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reset values of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` (12,
-40, 56 and 88 in LR, 16, 24, 48 and 88 in SR) come from the clock-recovery unit testbench
+32, 56 and 88 in LR, 16, 24, 48 and 88 in SR) come from the clock-recovery unit testbench
 at 32 lanes (``+TEST=slip_stats`` with ``+block_trace``), locked at the eye centre in the
 tracking gear at 0 ppm, with white noise at the ADC input. Each run traced 30,000 blocks at
 the loop filter input (20,000 in SR at 4.0 codes rms). ``W`` is the eight-block sum of the
@@ -851,25 +869,30 @@ No single set of values serves both variants. The SR eye under noise has 20 to 2
 of its lanes beyond 12 codes, against 44 percent in the LR closed region without noise
 (mean ``c`` of 7.1 over codes 0 to 10), and at ``eye_thr`` 12 the SR closings came every
 10 s at 9.0e-4 and every 3 ms at 2.6e-3 with the LR values. At 16 the LR false zeros read
-only 4.6 lanes, below ``lock_eye_thr``. In SR, ``eye_closed`` above 48 removed no further
-closing in the traces but missed forced slips, because ``W`` then crosses it too far from
-the eye for the exit side.
+only 4.6 lanes, below ``lock_eye_thr``.
 
-Real slips were classified in the right direction and once each, with the reset values of
-each variant: one UI of phase in 64 cycles each way in LR at 3.0 codes rms (closed runs of
-35 and 34 blocks, smallest side sum 98) and in SR at 3.6 and 4.0 codes rms (35 to 39
-blocks, smallest side sum 213), and in LR at 3.0 codes rms the step from 0 to +200 ppm in
-the tracking gear, which slipped 100 times in 16,384 cycles, every one a late slip, with
-closed runs of 91 to 118 blocks. The SR step was not traced with the SR values.
-In the first 6,000 blocks of an acquisition at +300 ppm without noise (``acquire_p300ppm``
-from code 0), the rule found the four late slips that the RTL counted in each variant, each
-3 to 15 blocks earlier, and in LR one more late slip at the start (SR replayed with the LR
-values, since the trace was at ``eye_thr`` 12).
+Without noise the LR false zeros read a mean ``c`` of 7.1 to 7.5, so there ``W`` has a mean
+of 57 to 60 and a standard deviation of about 5.6. ``eye_open`` is 32 in LR so that these
+dips do not open short runs on a false zero, which would be judged as slips about half the
+time and would end an escape ramp. By the binomial law ``W`` falls below 32 there with a
+probability of about 2e-6 per block, against about 1e-3 below 40.
+
+The classifier looks at blocks four blocks behind ``W`` because of fast passes through the
+eye. At 160 lanes and ±300 ppm the phase moves about 6.1 codes per cycle, crosses the UI
+in about 21 blocks and the open eye in about 3. A sum of the eight newest blocks lags the
+phase by up to seven blocks, so ``E`` opened after the phase had passed the eye centre,
+the first blocks of the open run read the far side of the eye, and the passes were judged
+as excursions. With the sum centred on the classified block, the entry side comes from
+the blocks where the eye opens. The exit side is taken where ``W`` last rose past
+``eye_open`` rather than at the end of the run, because ``W`` reaches ``eye_closed`` only
+several blocks later, when the classified block has left the eye, and a short run would
+otherwise give the same blocks for both sides.
+
 ``lock_eye_thr`` = 88 (5.5 lanes on average) lies above the SR eye at 2.6e-3 (4.0 lanes at
 ``eye_thr`` 12, 2.0 at 16) and below the LR false zeros without noise (7.1 lanes, 113) and
-the SR false zeros at ``eye_thr`` 16 (6.9 lanes, 110). These figures come from a replay of
-traced runs of the present design; the rule has not run in closed loop, so its effect on
-acquisition, escape and the aid, and the figures at 160 lanes, are not yet measured.
+the SR false zeros at ``eye_thr`` 16 (6.9 lanes, 110). These figures come from traced runs
+at the eye centre and the sweep, and the closing probabilities from the binomial law; the
+closed-loop figures are those of the clock-recovery unit tests.
 
 Adaptation
 ----------
@@ -1419,7 +1442,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 0, 0, 8
    * - 14
      - [7:0] eye_thr, [15:8] eye_open, [23:16] eye_closed, [31:24] lock_eye_thr
-     - 12, 40, 56, 88 / 16, 24, 48, 88
+     - 12, 32, 56, 88 / 16, 24, 48, 88
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
      - 10, 1, 1, 128
