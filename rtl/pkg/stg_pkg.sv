@@ -48,6 +48,9 @@ package stg_pkg;
   localparam int unsigned FAID_SHIFT = 6;  // faid_step field unit 2^-10 code per cycle
   localparam int unsigned EYE_LANES = 16;  // lanes of the closed count
   localparam int unsigned EYE_COUNT_W = 5;
+  localparam int unsigned CDR_EYE_BLOCKS = 8;  // blocks in the eye sum W
+  localparam int unsigned CDR_EYE_LAG = 4;  // blocks from the newest to the classified block
+  localparam int unsigned EYE_SUM_W = 8;  // W, 0 to 128
   localparam int unsigned CDR_SIDE_BLOCKS = 2;  // blocks that give the side of an open run
   localparam int unsigned CDR_ESCAPE_DELAY = 32;  // ramp blocks before the eye is looked at
 
@@ -154,8 +157,8 @@ package stg_pkg;
     logic [PI_W-1:0] manual_code;
     logic [CTLE_W-1:0] ctle_code;
     logic [7:0] eye_thr;
-    logic [4:0] eye_open;
-    logic [4:0] eye_closed;
+    logic [EYE_SUM_W-1:0] eye_open;
+    logic [EYE_SUM_W-1:0] eye_closed;
     logic [7:0] lock_eye_thr;
     logic [3:0] lock_window;
     logic [1:0] lock_good;
@@ -191,19 +194,19 @@ package stg_pkg;
   } ctrl_grp_t;
 
   typedef struct packed {
-    coef_grp_t coef;
+    coef_grp_t  coef;
     shape_grp_t shape;
-    mlse_grp_t mlse;
-    gear_grp_t gear;
-    ctrl_grp_t ctrl;
+    mlse_grp_t  mlse;
+    gear_grp_t  gear;
+    ctrl_grp_t  ctrl;
   } set_t;
 
   // Bank contents seen from the APB side (CTRL comes from the single shadow)
   typedef struct packed {
-    coef_grp_t coef;
+    coef_grp_t  coef;
     shape_grp_t shape;
-    mlse_grp_t mlse;
-    gear_grp_t gear;
+    mlse_grp_t  mlse;
+    gear_grp_t  gear;
   } bank_t;
 
   // ADAPTATION UPDATE SELECT
@@ -419,10 +422,10 @@ package stg_pkg;
     ctrl.sd_deassert = 8'd4;
     ctrl.epoch_log2 = 4'd8;
     ctrl.ctle_code = 4'd8;
-    ctrl.eye_thr = 8'd12;
-    ctrl.eye_open = 5'd1;
-    ctrl.eye_closed = 5'd6;
-    ctrl.lock_eye_thr = 8'd48;
+    ctrl.eye_thr = (variant == VARIANT_LR) ? 8'd12 : 8'd16;
+    ctrl.eye_open = (variant == VARIANT_LR) ? 8'd32 : 8'd24;
+    ctrl.eye_closed = (variant == VARIANT_LR) ? 8'd56 : 8'd48;
+    ctrl.lock_eye_thr = 8'd88;
     ctrl.lock_window = 4'd10;
     ctrl.lock_good = 2'd1;
     ctrl.lol_slips = 8'd1;
@@ -456,7 +459,7 @@ package stg_pkg;
   endfunction
 
   function automatic set_t set_default(variant_e variant);
-    set_t set;
+    set_t  set;
     bank_t bank;
     bank = bank_default(variant);
     set.coef = bank.coef;

@@ -72,8 +72,8 @@ module stg_apb_shadow
       end
       5'(CTRL_EYE): begin
         data[7:0]   = value.eye_thr;
-        data[12:8]  = value.eye_open;
-        data[20:16] = value.eye_closed;
+        data[15:8]  = value.eye_open;
+        data[23:16] = value.eye_closed;
         data[31:24] = value.lock_eye_thr;
       end
       5'(CTRL_LOCK0): begin
@@ -170,8 +170,8 @@ module stg_apb_shadow
       end
       5'(CTRL_EYE): begin
         result.eye_thr      = data[7:0];
-        result.eye_open     = data[12:8];
-        result.eye_closed   = data[20:16];
+        result.eye_open     = data[15:8];
+        result.eye_closed   = data[23:16];
         result.lock_eye_thr = data[31:24];
       end
       5'(CTRL_LOCK0): begin

@@ -25,6 +25,7 @@ module stg_cdr_chk
     input logic ramp_tag,
     input logic masked,
     input logic eye,
+    input logic [EYE_SUM_W-1:0] window,
     input logic [THETA_W-1:0] theta,
     input logic manual,
     input logic signed [FREQ_W-1:0] freq,
@@ -109,6 +110,9 @@ module stg_cdr_chk
   int settled;
   int step_offset;  // code step beyond the frequency path's own step
   int manual_offset;
+  int eye_history[CDR_EYE_BLOCKS-1];  // closed counts of the blocks taken in, newest first
+  int eye_taken;  // blocks taken in since reset, saturating
+  int eye_sum;  // W of the stage 3 block
 
   assign gear = sum_tag ? set1.gear : set0.gear;
   assign ctrl = sum_tag ? set1.ctrl : set0.ctrl;
@@ -133,6 +137,29 @@ module stg_cdr_chk
       settled <= 0;
     end else if (settled < LAT_PD + LAT_LOOP + 1) begin
       settled <= settled + 1;
+    end
+  end
+
+  // EYE SUM
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      eye_history <= '{default: 0};
+      eye_taken   <= 0;
+    end else if (take) begin
+      eye_history[0] <= int'(closed);
+      for (int i = 1; i < CDR_EYE_BLOCKS - 1; i++) begin
+        eye_history[i] <= eye_history[i-1];
+      end
+      if (eye_taken < CDR_EYE_BLOCKS) begin
+        eye_taken <= eye_taken + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    eye_sum = int'(closed);
+    for (int i = 0; i < CDR_EYE_BLOCKS - 1; i++) begin
+      eye_sum += eye_history[i];
     end
   end
 
@@ -201,13 +228,30 @@ module stg_cdr_chk
   a_eye_hold :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !take |=> eye == $past(eye));
 
+  a_eye_sum :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) take |-> int'(window) == eye_sum);
+
+  a_eye_filling :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    take && (eye_taken < CDR_EYE_BLOCKS - 1) |=> eye == $past(
+      eye
+  ));
+
   a_eye_open :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    take && (closed < ctrl.eye_open) |=> eye);
+    take && (eye_taken >= CDR_EYE_BLOCKS - 1) && (eye_sum < int'(ctrl.eye_open)) |=> eye);
 
   a_eye_closed :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    take && (closed >= ctrl.eye_open) && (closed > ctrl.eye_closed) |=> !eye);
+    take && (eye_taken >= CDR_EYE_BLOCKS - 1) && (eye_sum >= int'(ctrl.eye_open))
+      && (eye_sum > int'(ctrl.eye_closed)) |=> !eye);
+
+  a_eye_band :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    take && (eye_taken >= CDR_EYE_BLOCKS - 1) && (eye_sum >= int'(ctrl.eye_open))
+      && (eye_sum <= int'(ctrl.eye_closed)) |=> eye == $past(
+      eye
+  ));
 
   a_slip_exclusive :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) !(slip_late && slip_early));
@@ -265,6 +309,7 @@ bind stg_cdr stg_cdr_chk #(
     .ramp_tag(u_freq.ramp_tag),
     .masked(u_freq.masked),
     .eye(u_freq.eye),
+    .window(u_freq.window),
     .theta(u_loop.theta),
     .manual(u_loop.manual),
     .freq(freq),
