@@ -50,14 +50,6 @@ function automatic real inservice_noise();
   return (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
 endfunction
 
-// Closed-lane threshold for the noisy line: at the default of 12 an open eye reads closed on
-// a few percent of blocks at this noise, and the run classifier then sees false slips
-function automatic int inservice_eye_thr();
-  int threshold;
-  if ($value$plusargs("eye_thr=%d", threshold)) return threshold;
-  return (VARIANT == VARIANT_LR) ? 16 : 24;
-endfunction
-
 function automatic void step_sample();
   int delta;
   if ($isunknown(pi_code)) begin
@@ -253,8 +245,6 @@ task automatic inservice_bringup(stg_taps_file taps, int coefficients[$]);
   write_shape(0, NT, taps.main);
   if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
   ctrl_write(CTRL_CDR, cdr_word(1'b1, taps.pi_code));
-  ctrl_write(CTRL_EYE, {8'(defaults.lock_eye_thr), 3'b0, 5'(defaults.eye_closed), 3'b0,
-                        5'(defaults.eye_open), 8'(inservice_eye_thr())});
   ctrl_write(CTRL_SEQ0, timer_word(defaults.t_sigdet, INSERVICE_T_AGC));
   ctrl_write(CTRL_SEQ1, timer_word(defaults.t_acq, INSERVICE_T_FFE));
   commit_ok(groups(1, 1, VARIANT == VARIANT_LR, 0, 1), 0);
@@ -265,7 +255,7 @@ task automatic inservice_bringup(stg_taps_file taps, int coefficients[$]);
   irq_clear(32'h7f);
   flips = flips_seen;
   inservice_states.delete();
-  $display("bring-up: noise %0.2f codes rms, eye_thr %0d", inservice_noise(), inservice_eye_thr());
+  $display("bring-up: noise %0.2f codes rms, eye_thr %0d", inservice_noise(), defaults.eye_thr);
   start = cycle;
   command(CMD_START);
   took = -1;
