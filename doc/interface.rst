@@ -785,7 +785,7 @@ Measured eye and detector under noise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The reset values of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` (12,
-32, 56 and 88 in LR, 16, 24, 48 and 88 in SR) come from the clock-recovery unit testbench
+32, 56 and 88 in LR, 16, 32, 48 and 88 in SR) come from the clock-recovery unit testbench
 at 32 lanes (``+TEST=slip_stats`` with ``+block_trace``), locked at the eye centre in the
 tracking gear at 0 ppm, with white noise at the ADC input. Each run traced 30,000 blocks at
 the loop filter input (20,000 in SR at 4.0 codes rms). ``W`` is the eight-block sum of the
@@ -876,6 +876,13 @@ of 57 to 60 and a standard deviation of about 5.6. ``eye_open`` is 32 in LR so t
 dips do not open short runs on a false zero, which would be judged as slips about half the
 time and would end an escape ramp. By the binomial law ``W`` falls below 32 there with a
 probability of about 2e-6 per block, against about 1e-3 below 40.
+
+``eye_open`` is 32 in SR as well. The SR eye at 2.6e-3 has a mean ``W`` of 16, and at the
+edge of the eye ``c`` stays near 3 to 6 for several blocks, so with 24 ``W`` fell below
+``eye_open`` only when the classified block had already reached the eye centre. In a replay
+of the rule on the traced forced slips at 4.0 codes rms, the early slip was then judged as
+an excursion, while 28 to 40 found it. ``eye_open`` does not take part in closing the eye,
+so it does not change the rate of false slips.
 
 The classifier looks at blocks four blocks behind ``W`` because of fast passes through the
 eye. At 160 lanes and ±300 ppm the phase moves about 6.1 codes per cycle, crosses the UI
@@ -1442,7 +1449,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 0, 0, 8
    * - 14
      - [7:0] eye_thr, [15:8] eye_open, [23:16] eye_closed, [31:24] lock_eye_thr
-     - 12, 32, 56, 88 / 16, 24, 48, 88
+     - 12, 32, 56, 88 / 16, 32, 48, 88
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
      - 10, 1, 1, 128
