@@ -423,7 +423,7 @@ package stg_pkg;
     ctrl.epoch_log2 = 4'd8;
     ctrl.ctle_code = 4'd8;
     ctrl.eye_thr = (variant == VARIANT_LR) ? 8'd12 : 8'd16;
-    ctrl.eye_open = (variant == VARIANT_LR) ? 8'd32 : 8'd24;
+    ctrl.eye_open = 8'd32;
     ctrl.eye_closed = (variant == VARIANT_LR) ? 8'd56 : 8'd48;
     ctrl.lock_eye_thr = 8'd88;
     ctrl.lock_window = 4'd10;
