@@ -765,12 +765,8 @@ module stg_cdr_tb;
     set_t   shifted;
     longint lock_time;
     real    noise = (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
-    int     threshold = (VARIANT == VARIANT_LR) ? 14 : 24;
     void'($value$plusargs("noise_rms=%f", noise));
-    void'($value$plusargs("eye_thr=%d", threshold));
-    acquisition.ctrl.eye_thr = 8'(threshold);
     tracking = tracking_trial();
-    tracking.ctrl.eye_thr = 8'(threshold);
     shifted = tracking;
     shifted.gear.kp = tracking.gear.kp - 1;
     shifted.gear.ki = tracking.gear.ki - 1;
@@ -784,10 +780,94 @@ module stg_cdr_tb;
     flip_to(tracking);
     wait_cycles(2 * LOCK_BLOCKS);
     sink.armed = 1'b1;
-    watch_windows($sformatf("track_gear: tracking gear, noise %0.2f, eye_thr %0d", noise, threshold
-                  ), 4, tracking.ctrl);
+    watch_windows($sformatf("track_gear: tracking gear, noise %0.2f", noise), 4, tracking.ctrl);
     flip_to(shifted);
     watch_windows("track_gear: second tracking gear", 8, shifted.ctrl);
+  endtask
+
+  // HOLD UNDER NOISE AND JITTER
+  localparam longint HOLD_CYCLES = 200000;
+
+  bit eye_stats = 1'b0;
+  longint stat_blocks = 0;
+  longint stat_closed = 0;
+  int stat_window_max = 0;
+
+  always @(posedge clk_dsp) begin
+    if (eye_stats && u_cdr.take) begin
+      stat_blocks++;
+      stat_closed += longint'(u_cdr.closed);
+      if (int'(u_cdr.u_freq.window) > stat_window_max) stat_window_max = int'(u_cdr.u_freq.window);
+    end
+  end
+
+  // Lock at the eye without noise, shift to tracking, then HOLD_CYCLES under 0.1 UI of
+  // sinusoidal jitter and the noise of +hold_noise. The slicer's symbol error rate must come
+  // within a factor of two of +hold_ser, so the run cannot pass at a milder operating point.
+  task automatic test_noise_hold(real ppm);
+    set_t   tracking = tracking_set();
+    longint lock_time;
+    real    noise = 0.0;
+    real    nominal = 0.0;
+    real    error_rate;
+    real    mean_closed;
+    longint late_before;
+    longint early_before;
+    longint sink_before;
+    longint errors_before;
+    longint symbols_before;
+    longint low_cycles = 0;
+    string  label = $sformatf("noise_hold: %0.0f ppm", ppm);
+    void'($value$plusargs("hold_noise=%f", noise));
+    void'($value$plusargs("hold_ser=%f", nominal));
+    expect_that(noise > 0.0 && nominal > 0.0, "noise_hold: +hold_noise and +hold_ser given");
+    sj_ui = 0.1;
+    data_at_flip = 1'b1;
+    start_loop(eye_centre(), ppm, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, $sformatf("%s: lock at the eye", label));
+    if (lock_time < 0) return;
+    flip_to(tracking);
+    wait_cycles(2 * LOCK_BLOCKS);
+    sink.armed = 1'b1;
+    wait_cycles(LOCK_BLOCKS);
+    expect_that(lock && sink.aligned, $sformatf("%s: locked and aligned before the noise", label));
+
+    channel.noise_rms = noise;
+    late_before = slips_late_seen;
+    early_before = slips_early_seen;
+    sink_before = sink.slips;
+    errors_before = sink.symbol_errors;
+    symbols_before = sink.symbols;
+    stat_blocks = 0;
+    stat_closed = 0;
+    stat_window_max = 0;
+    eye_stats = 1'b1;
+    for (longint i = 0; i < HOLD_CYCLES; i++) begin
+      wait_cycles(1);
+      if (!lock) low_cycles++;
+    end
+    eye_stats = 1'b0;
+
+    error_rate = real'(sink.symbol_errors - errors_before) /
+        real'((sink.symbols > symbols_before) ? sink.symbols - symbols_before : 1);
+    mean_closed = real'(stat_closed) / real'((stat_blocks > 0) ? stat_blocks : 1);
+    $display(
+        "%s, noise %0.2f, 0.1 UI SJ: symbol error rate %0.2e (%0d in %0d), mean c %0.2f, largest W %0d (eye_open %0d, eye_closed %0d), slips %0d late %0d early, lock low on %0d cycles, sink slips %0d",
+        label, noise, error_rate, sink.symbol_errors - errors_before,
+        sink.symbols - symbols_before, mean_closed, stat_window_max, tracking.ctrl.eye_open,
+        tracking.ctrl.eye_closed, slips_late_seen - late_before, slips_early_seen - early_before,
+        low_cycles, sink.slips - sink_before);
+    expect_that(
+        error_rate >= nominal / 2.0 && error_rate <= nominal * 2.0, $sformatf(
+        "%s: symbol error rate %0.2e within a factor of two of %0.1e", label, error_rate, nominal));
+    expect_that(stat_blocks >= HOLD_CYCLES - 16, $sformatf(
+                "%s: %0d blocks taken in", label, stat_blocks));
+    expect_that(slips_late_seen == late_before && slips_early_seen == early_before, $sformatf(
+                "%s: no slip classified", label));
+    expect_that(low_cycles == 0, $sformatf("%s: lock held on every cycle", label));
+    expect_that(sink.slips == sink_before && sink.aligned, $sformatf(
+                "%s: no symbol slip at the sink", label));
   endtask
 
   // BLOCK TRACE
@@ -1027,6 +1107,9 @@ module stg_cdr_tb;
       "track_jitter_p200": test_track_jitter(200.0);
       "track_jitter_m200": test_track_jitter(-200.0);
       "track_gear": test_track_gear();
+      "noise_hold_0ppm": test_noise_hold(0.0);
+      "noise_hold_p200": test_noise_hold(200.0);
+      "noise_hold_m200": test_noise_hold(-200.0);
       "slip_stats": test_slip_stats();
       "agc_up": check_agc(16);
       "agc_down": check_agc(-16);
