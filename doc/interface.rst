@@ -810,11 +810,12 @@ channel has no zero at all.
 
 These acquisitions ran with the per-block eye state of the earlier classifier (``E`` from
 one block, ``eye_open`` 1, ``eye_closed`` 6, ``lock_eye_thr`` 48). At ``eye_thr`` = 12
-these channels did not acquire. The eye flickered between open and closed at the eye itself, the run classifier counted slips that did not happen, and the
-frequency aid drove ``f`` away. The table gives ``acquire_0ppm`` of the clock-recovery unit
-testbench at 32 lanes and no noise (8 start codes, 3,000 error-free cycles after lock) with
-``+pulse``, ``+channel_gain_db``, ``+eye_centre`` at the eye zero of the sweep and
-``+eye_thr``. A count is the number of start codes that lock within 8,192 cycles.
+these channels did not acquire. The eye flickered between open and closed at the eye
+itself, the run classifier counted slips that did not happen, and the frequency aid drove
+``f`` away. The table gives ``acquire_0ppm`` of the clock-recovery unit testbench at 32
+lanes and no noise (8 start codes, 3,000 error-free cycles after lock) with ``+pulse``,
+``+channel_gain_db``, ``+eye_centre`` at the eye zero of the sweep and ``+eye_thr``. A
+count is the number of start codes that lock within 8,192 cycles.
 
 .. list-table:: Acquisition from 8 start codes at 0 ppm with the preset taps
    :header-rows: 1
