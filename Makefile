@@ -17,9 +17,12 @@ RTL_SR := rtl/stg_pam4rx_sr.f
 RTL_FILES := $(shell cat $(RTL_LR) $(RTL_SR) rtl/sva_lr.f | sort -u)
 DV_FILES := $(wildcard dv/tb/*.sv dv/ref/*.sv dv/ref/*.svh dv/unit/*/*.sv dv/unit/*/*.svh dv/top/*.sv dv/top/*.svh)
 
+# The test tasks of the benches are kept out of line (no_inline_task), so that a test program
+# does not become one coroutine of several hundred thousand lines. They use the variables of
+# their bench, which Verilator reports as IMPURE.
 VFLAGS := --cc --exe --main --timing --assert -O2 --x-assign unique --x-initial unique \
 	--output-split 20000 --output-split-cfuncs 2000 \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-WIDTH -Wno-CASEINCOMPLETE -Wno-IMPURE \
 	--error-limit 20
 
 .PHONY: all lint elab test mutants timing synth clean

@@ -3,18 +3,22 @@
 # BUILD RULE
 # $(call vbuild,name,top module,parameters,sources[,C++ optimisation])
 # Verilation and the C++ compile are separate rules so that the compile joins the jobserver
-# of the calling make and every bench shares the same job slots.
+# of the calling make and every bench shares the same job slots. Both steps leave their wall
+# and CPU seconds in the times folder for the bench table of the README.
 define vbuild
 $(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/builds.mk
-	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VFLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	@mkdir -p $(BUILD)/$(1) $(BUILD)/times
+	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) -Idv/ref --top-module $(2) $(3) $(4) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@touch $$@
 
 $(BUILD)/$(1)/V$(2): $(BUILD)/$(1)/V$(2).mk
-	+$(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) $$(call huge_at_o0,$(BUILD)/$(1),V$(2)) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	@mkdir -p $(BUILD)/times
+	+$(TIMED) -o $(BUILD)/times/$(1).compile $(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 
 BENCHES += $(BUILD)/$(1)/V$(2)
 endef
+
+TIMED = /usr/bin/time -f '%e %U %S'
 
 # C++ optimisation of the model code. The run-once initial code always builds at -O0.
 # Benches whose tests take seconds build all their code at -O0, because the compile costs far
@@ -22,19 +26,6 @@ endef
 # -O1, and its six tests then take 3.8 s.
 cxx_opt = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 CXX_OPT ?= -O1
-
-# A file that defines a testbench or assertion-sampling function of more than 50,000 lines
-# builds at -O0. The inlined test tasks and the postponed-region sampling of every assertion
-# operand make such functions; gcc needs about ten minutes for one at -O1 and 40 s at -O0,
-# and the 160-lane latency test ran as fast either way. The per-cycle model code keeps
-# OPT_FAST. Expanded at recipe time, after Verilation.
-HUGE_COLD := ^(VL_ATTR_COLD )?void [A-Za-z0-9_]*(___eval_postponed|____VbeforeTrig_|___eval_initial__)
-huge_files = $(notdir $(shell awk '/^(VL_ATTR_COLD )?void / {cold = /$(HUGE_COLD)/; start = FNR} /^}/ && cold && FNR - start > 50000 {print FILENAME; nextfile}' $(1)/*.cpp))
-huge_at_o0 = $(foreach file,$(call huge_files,$(1)),'--eval=$(file:.cpp=.o): private override OPT_FAST = -O0' '--eval=$(file:.cpp=.o): private override VK_PCH_I_FAST = -include $(2)__pch.h' '--eval=$(file:.cpp=.o): private override OBJCACHE = $(HUGE_LOCK)')
-
-# Only one such file compiles at a time. gcc holds about 6 GB for one, and two at once ran a
-# 24 GB machine out of memory.
-HUGE_LOCK = flock $(abspath $(BUILD))/huge.lock
 
 TB_PKG := dv/tb/stg_tb_pkg.sv dv/tb/stg_apb_if.sv
 REG_WORDS_PKG := dv/tb/stg_reg_words_pkg.sv

@@ -8,7 +8,7 @@ set -u
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
 list=dv/tests.list
-mkdir -p "$build/logs" "$build/results"
+mkdir -p "$build/logs" "$build/results" "$build/times"
 
 # Lines "name binary arguments" of the selected tests, largest binary first
 select_tests() {
@@ -33,7 +33,8 @@ run_one() {
   if [ ! -x "$BUILD_DIR/$binary" ]; then
     result="FAIL $name (missing binary $binary)"
   else
-    timeout -k 10 "$TEST_TIMEOUT" "$BUILD_DIR/$binary" "$@" >"$log" 2>&1
+    /usr/bin/time -f '%e %U %S' -o "$BUILD_DIR/times/$name.run" timeout -k 10 "$TEST_TIMEOUT" \
+      "$BUILD_DIR/$binary" "$@" >"$log" 2>&1
     status=$?
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
       result="FAIL $name (time-out after $TEST_TIMEOUT s, see $log)"

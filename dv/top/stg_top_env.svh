@@ -1,10 +1,12 @@
 // WAITS
 
 task automatic wait_cycles(longint cycles);
+  /*verilator no_inline_task*/
   repeat (cycles) @(posedge clk_dsp);
 endtask
 
 task automatic wait_pclk(int cycles);
+  /*verilator no_inline_task*/
   repeat (cycles) @(apb.cb);
 endtask
 
@@ -13,6 +15,7 @@ endtask
 int active_bank = -1;  // bank committed last, -1 when none is active
 
 task automatic reg_read(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
+  /*verilator no_inline_task*/
   logic slverr;
   apb.read(addr, data, slverr);
   if (slverr) fail($sformatf("read of 0x%03h returned PSLVERR", addr));
@@ -21,21 +24,25 @@ endtask
 // Accepted bank and shadow writes are passed on to the model
 task automatic reg_write_status(input logic [ADDR_W-1:0] addr, input logic [31:0] data,
                                 output logic slverr);
+  /*verilator no_inline_task*/
   apb.write(addr, data, 4'hf, slverr);
   if (!slverr && model != null) model.apb_write(addr, data, 4'hf);
 endtask
 
 task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
+  /*verilator no_inline_task*/
   logic slverr;
   reg_write_status(addr, data, slverr);
   if (slverr) fail($sformatf("write of 0x%08h to 0x%03h returned PSLVERR", data, addr));
 endtask
 
 task automatic bank_write(int bank, int word, logic [31:0] data);
+  /*verilator no_inline_task*/
   reg_write((bank == 0 ? REG_BANK0 : REG_BANK1) + ADDR_W'(4 * word), data);
 endtask
 
 task automatic ctrl_write(int word, logic [31:0] data);
+  /*verilator no_inline_task*/
   reg_write(REG_CTRL + ADDR_W'(4 * word), data);
 endtask
 
@@ -68,11 +75,13 @@ function automatic logic [31:0] bound_word(int bound_tap, int bound_fb, int leve
 endfunction
 
 task automatic write_shape(int bank, int taps, int main);
+  /*verilator no_inline_task*/
   bank_write(bank, BANK_SHAPE, {19'b0, 5'(main), 3'b0, 5'(taps)});
 endtask
 
 // Taps beyond the list are written as zero
 task automatic write_coef(int bank, int coefficients[$], int feedback, int levels[4]);
+  /*verilator no_inline_task*/
   for (int word = 0; word < NT; word++)
     bank_write(bank, BANK_FFE + word, {
                23'b0, 9'(word < coefficients.size() ? coefficients[word] : 0)});
@@ -81,11 +90,13 @@ task automatic write_coef(int bank, int coefficients[$], int feedback, int level
 endtask
 
 task automatic write_gear(int bank, int kp, int ki, int pmax, bit faid_en, int faid_step);
+  /*verilator no_inline_task*/
   bank_write(bank, BANK_GEAR0, gear_word(kp, ki, pmax, faid_en));
   bank_write(bank, BANK_GEAR1, {24'b0, 8'(faid_step)});
 endtask
 
 task automatic write_tracking_gear(int bank);
+  /*verilator no_inline_task*/
   gear_grp_t gear = gear_trk_default();
   write_gear(bank, gear.kp, gear.ki, gear.pmax, gear.faid_en, gear.faid_step);
 endtask
@@ -102,6 +113,7 @@ endfunction
 
 // Result: 1 done, 2 aborted, -1 refused with PSLVERR
 task automatic commit(input group_mask_t mask, input int bank, output int result);
+  /*verilator no_inline_task*/
   logic        slverr;
   logic [31:0] status;
   int          polls = 0;
@@ -122,6 +134,7 @@ task automatic commit(input group_mask_t mask, input int bank, output int result
 endtask
 
 task automatic commit_ok(group_mask_t mask, int bank);
+  /*verilator no_inline_task*/
   int result;
   commit(mask, bank, result);
   if (result != RESULT_DONE)
@@ -131,6 +144,7 @@ endtask
 
 // Polls COMMIT_STATUS.ready; returns the pclk cycles it took
 task automatic wait_ready(output int waited);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   int          start = apb_edges;
   do reg_read(REG_COMMIT_STATUS, status); while (!status[5] && apb_edges - start < 2000);
@@ -141,6 +155,7 @@ endtask
 // SNAPSHOT
 
 task automatic snapshot();
+  /*verilator no_inline_task*/
   logic        slverr;
   logic [31:0] status;
   int          polls = 0;
@@ -156,6 +171,7 @@ endtask
 // RESETS
 
 task automatic power_on();
+  /*verilator no_inline_task*/
   int waited;
   apb.presetn = 1'b0;
   dsp_reset_hold = 1'b1;
@@ -176,6 +192,7 @@ endtask
 
 // Transmitter, channel, PI and ADC for the taps file of the build's variant
 task automatic make_channel(stg_taps_file taps, pattern_e pattern, bit precode);
+  /*verilator no_inline_task*/
   string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
   tx = new(pattern, seed, precode);
   tx.set_fir(taps.tx_fir, taps.tx_main);
@@ -203,6 +220,7 @@ endfunction
 
 // Taps, levels, shape and the manual phase of the taps file, committed from bank 0
 task automatic configure_taps(stg_taps_file taps, bit manual, bit precode = 1'b0);
+  /*verilator no_inline_task*/
   write_coef(0, taps.coefficients, taps.feedback, taps.levels);
   write_shape(0, taps.taps, taps.main);
   if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
@@ -214,6 +232,7 @@ endtask
 
 // Waits for the manual walk to reach the code, then for the pipeline and the PI to follow
 task automatic settle_manual(int code);
+  /*verilator no_inline_task*/
   int waited = 0;
   while (int'(pi_code) != code && waited < 1000) begin
     wait_cycles(1);
@@ -226,6 +245,7 @@ endtask
 
 // Counts sink symbols; returns once the count grew by the given number of blocks
 task automatic run_blocks(longint blocks);
+  /*verilator no_inline_task*/
   longint target = sink.symbols + blocks * LANES;
   longint limit = cycle + 2 * blocks + 4 * longint'(sink.max_search_blocks);
   while (sink.symbols < target && cycle < limit) wait_cycles(1);
@@ -244,6 +264,7 @@ endfunction
 // END OF TEST
 
 task automatic finish_test();
+  /*verilator no_inline_task*/
   if (sink != null) sink.report("PCS sink");
   if (model_on)
     $display(

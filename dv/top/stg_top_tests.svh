@@ -14,6 +14,7 @@ function automatic longint prbs_blocks();
 endfunction
 
 task automatic test_prbs31(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   if (!needs(variant)) return;
   watchdog_limit = 3 * prbs_blocks() + 20000;
@@ -63,6 +64,7 @@ endfunction
 
 // Identity FFE at the cursor, no feedback, levels on the direct source
 task automatic commit_identity(latency_case_t entry);
+  /*verilator no_inline_task*/
   int bank = free_bank();
   int coefficients[$];
   for (int tap = 0; tap < NT; tap++) coefficients.push_back(tap == entry.main ? 64 : 0);
@@ -80,6 +82,7 @@ endtask
 
 // Detector step on a quiet loop: pi_code moves by one code exactly once
 task automatic measure_loop_latency(output int latency);
+  /*verilator no_inline_task*/
   longint start;
   wait_cycles(64);
   expect_that(pi_change_edge < cycle - 40, "pi_code is quiet before the detector step");
@@ -92,6 +95,7 @@ task automatic measure_loop_latency(output int latency);
 endtask
 
 task automatic test_latency(variant_e variant);
+  /*verilator no_inline_task*/
   latency_case_t cases        [$];
   int            measured     [$];
   int            loop_latency;
@@ -164,6 +168,7 @@ endtask
 
 // The commit completes on the DSP side while pclk is stopped
 task automatic commit_across_stopped_pclk(group_mask_t mask, int bank);
+  /*verilator no_inline_task*/
   logic          slverr;
   logic   [31:0] status;
   longint        flips = flips_seen;
@@ -187,6 +192,7 @@ task automatic commit_across_stopped_pclk(group_mask_t mask, int bank);
 endtask
 
 task automatic test_commits(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           trimmed            [$];
   int           shifted            [$];
@@ -261,6 +267,7 @@ endtask
 // VALID DROPS
 
 task automatic test_valid_drop(variant_e variant, bit precode, bit mlse);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           drops = 40;
   int           per_drop;
@@ -322,6 +329,7 @@ typedef enum {
 
 // Drives the access whose setup phase is sampled on the first pclk edge after the release
 task automatic first_access(first_access_e kind, output logic [31:0] data, output logic slverr);
+  /*verilator no_inline_task*/
   case (kind)
     ACCESS_READ_ID: apb.read(REG_ID, data, slverr);
     ACCESS_READ_STATUS: apb.read(REG_COMMIT_STATUS, data, slverr);
@@ -335,6 +343,7 @@ endtask
 
 task automatic apb_reset_with_access(first_access_e kind, output logic [31:0] data,
                                      output logic slverr);
+  /*verilator no_inline_task*/
   @(apb.cb);
   apb.presetn <= 1'b0;
   model.apb_reset();
@@ -352,6 +361,7 @@ endtask
 // rst_dsp_n rises after a pclk edge and before the next, on which the setup phase is sampled
 task automatic dsp_reset_with_access(int cycles, first_access_e kind, output logic [31:0] data,
                                      output logic slverr);
+  /*verilator no_inline_task*/
   @(posedge clk_dsp);
   dsp_reset_hold = 1'b1;
   active_bank = -1;
@@ -366,6 +376,7 @@ task automatic dsp_reset_with_access(int cycles, first_access_e kind, output log
 endtask
 
 task automatic test_reset_apb(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   logic         [31:0] data;
   logic                slverr;
@@ -438,6 +449,7 @@ task automatic test_reset_apb(variant_e variant);
 endtask
 
 task automatic test_reset_dsp(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   logic         [31:0] data;
   logic                slverr;
@@ -494,6 +506,7 @@ endtask
 localparam int OFFSET_MU = 13;  // 2^-13 per sample keeps the estimate noise near a quarter LSB
 
 task automatic test_offsets(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   stg_rng              rng = new(seed ^ 64'h0ff5_e700);
   longint              blocks = 8 * (longint'(1) << OFFSET_MU) * SLICES / LANES;
@@ -533,6 +546,7 @@ endtask
 // DISPATCH
 
 task automatic run_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "ser_lr": test_ser();
     "sr_prbs31": test_prbs31(VARIANT_SR);

@@ -31,6 +31,7 @@ endfunction
 
 // Runs the given cycles and sums the slicer error of the model's blocks and the sink's errors
 task automatic measure_errors(input longint cycles, output adapt_stats_t stats);
+  /*verilator no_inline_task*/
   longint errors_before = (sink != null) ? sink.symbol_errors : 0;
   stats.cycles = cycles;
   stats.lanes = 0;
@@ -73,6 +74,7 @@ endfunction
 
 // Taps, levels, shape, holds and the manual phase at the eye centre, adaptation frozen
 task automatic configure_adapt(stg_taps_file taps, bit cursor_only);
+  /*verilator no_inline_task*/
   int coefficients[$];
   for (int tap = 0; tap < taps.taps; tap++)
     coefficients.push_back((!cursor_only || tap == taps.main) ? taps.coefficients[tap] : 0);
@@ -89,6 +91,7 @@ endtask
 // Starts adaptation with a CTRL commit; returns the tb cycle of the flip
 task automatic start_adapt(input int mu_ffe, input int mu_level, input int mu_fb, input int leak,
                            output longint start);
+  /*verilator no_inline_task*/
   ctrl_write(CTRL_ADAPT, adapt_word(1'b0, mu_ffe, mu_level, mu_fb, leak));
   commit_ok(groups(0, 0, 0, 0, 1), free_bank());
   start = last_flip_edge;
@@ -101,6 +104,7 @@ endtask
 // state (the windows after the budget), or -1.
 task automatic learning_curve(input longint start, input string label, input set_t first_set,
                               input bit check_rise, output longint converged_at);
+  /*verilator no_inline_task*/
   adapt_stats_t windows   [$];
   adapt_stats_t tail;
   real          steady;
@@ -192,6 +196,7 @@ endtask
 // Preset taps or a cursor-only FFE, default steps; the learning curve of the mean |e| must reach
 // its steady state within the budget, and the link must then run PRBS31 error-free.
 task automatic test_adapt_converge(variant_e variant, bit cursor_only);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   longint       start;
   longint       converged_at;
@@ -230,6 +235,7 @@ endfunction
 // gear. The loop runs throughout, and after each start the link runs PRBS31 error-free at the
 // delay the sink found first.
 task automatic test_adapt_loop(variant_e variant, real ppm);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   longint              lock_time;
   longint              start;
@@ -297,6 +303,7 @@ endtask
 
 // Largest steps inside tight bounds with leakage, then a level range with level_min > level_max
 task automatic test_adapt_bounds(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   longint       start;
   int           low;
@@ -348,6 +355,7 @@ endfunction
 // Before each COEF commit the round robin is shifted with a run of dropped blocks so that the
 // tap's update is on the port in the cycle ending one edge before, on and one edge after the flip.
 task automatic test_adapt_flip(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           tap = taps.main + 1;
   longint       start;
@@ -435,6 +443,7 @@ endtask
 // Lowers and raises the tap count after convergence; re-enabled taps start from zero and the
 // errors of the next 1,000 cycles stay within twice the steady state
 task automatic test_adapt_shape(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           fewer = (VARIANT == VARIANT_LR) ? 12 : 4;
   longint       start;
@@ -490,6 +499,7 @@ endtask
 // DISPATCH
 
 task automatic run_adapt_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "adapt_preset_sr": test_adapt_converge(VARIANT_SR, 1'b0);
     "adapt_cursor_sr": test_adapt_converge(VARIANT_SR, 1'b1);

@@ -23,6 +23,7 @@ longint snapshot_misses = 0;
 // The snapshot must show the model's state after one edge of the span it was taken in
 task automatic checked_snapshot(output logic [31:0] cdr, output logic [31:0] freq,
                                 output logic [31:0] agc, output longint captured);
+  /*verilator no_inline_task*/
   longint start = cycle;
   snapshot();
   reg_read(REG_SNAP_CDR, cdr);
@@ -45,6 +46,7 @@ endtask
 
 // Snapshots until lock reads want; returns model edges from first to the capture, or -1
 task automatic wait_lock(bit want, longint first, longint limit, output longint taken);
+  /*verilator no_inline_task*/
   logic   [31:0] cdr;
   logic   [31:0] freq;
   logic   [31:0] agc;
@@ -65,6 +67,7 @@ endfunction
 
 // Manual walk to the start code with no data, loop mode, then the channel starts
 task automatic acquire_at(stg_taps_file taps, int code, real ppm, output longint lock_time);
+  /*verilator no_inline_task*/
   longint first;
   int     walked = 0;
   source = SOURCE_IDLE;
@@ -119,6 +122,7 @@ endtask
 
 // Mean of the sampling phase against the eye centre of the taps file, in codes
 task automatic measure_centre(stg_taps_file taps, output real offset);
+  /*verilator no_inline_task*/
   real sum = 0.0;
   for (int count = 0; count < CENTRE_CYCLES; count++) begin
     real error;
@@ -134,6 +138,7 @@ task automatic measure_centre(stg_taps_file taps, output real offset);
 endtask
 
 task automatic check_locked_data(stg_taps_file taps, string step);
+  /*verilator no_inline_task*/
   real offset;
   sink.armed = 1'b1;
   run_blocks(2000);
@@ -150,6 +155,7 @@ endtask
 
 // Tracking gear after lock: wander against the channel drift and lock held
 task automatic check_tracking(real ppm);
+  /*verilator no_inline_task*/
   logic   [31:0] cdr;
   logic   [31:0] freq;
   logic   [31:0] agc;
@@ -187,6 +193,7 @@ endfunction
 
 // From every eighth code at 0 ppm, from codes 0 and 64 otherwise
 task automatic test_cdr(variant_e variant, real ppm);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           codes[$];
   longint       lock_time;
@@ -213,6 +220,7 @@ endtask
 
 // Sinusoidal jitter of 0.1 UI on top of the frequency offset
 task automatic test_cdr_jitter(variant_e variant, real ppm);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           codes[2] = '{0, 64};
   longint       lock_time;
@@ -229,6 +237,7 @@ endtask
 
 // Gear shifts until the first update in the new gear crosses a code wrap
 task automatic test_cdr_wrap(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   longint       lock_time;
   int           hits = 0;
@@ -278,6 +287,7 @@ endfunction
 
 // From +200 to -100 ppm in the tracking gear
 task automatic test_cdr_step(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   longint              lock_time;
   longint              lost;
@@ -321,6 +331,7 @@ endtask
 
 // The channel phase moves by one UI faster than the loop can follow
 task automatic force_slip(real direction);
+  /*verilator no_inline_task*/
   for (int count = 0; count < int'(1.0 / SLIP_RAMP); count++) begin
     channel.phase_offset += direction * SLIP_RAMP;
     wait_cycles(1);
@@ -328,6 +339,7 @@ task automatic force_slip(real direction);
 endtask
 
 task automatic test_cdr_slip(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   real                 directions[2] = '{1.0, -1.0};
   longint              lock_time;
@@ -373,6 +385,7 @@ localparam int AGC_STEPS = 16;
 
 // Mean of the AGC measure over a few windows at the present gain
 task automatic agc_mean(output int mean);
+  /*verilator no_inline_task*/
   wait_cycles(4 << model.set_of(model.get(model.index - 1)).ctrl.agc_window);
   mean = int'(model.agc.mean);
 endtask
@@ -384,6 +397,7 @@ endfunction
 // Cycles from start until a window mean lies in the dead band; vga_code after 2 x AGC_LIMIT
 task automatic agc_settle(longint start, int target, int deadband, output longint reached,
                           output int code);
+  /*verilator no_inline_task*/
   longint moved = start;
   logic [VGA_W-1:0] last = vga_code;
   reached = -1;
@@ -401,6 +415,7 @@ task automatic agc_settle(longint start, int target, int deadband, output longin
 endtask
 
 task automatic test_agc(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   ctrl_grp_t    defaults = ctrl_default(VARIANT);
   int           target;
@@ -442,6 +457,7 @@ endtask
 
 // Signal detect against sd_assert and sd_deassert, with the channel on, off and in between
 task automatic test_sigdet(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   ctrl_grp_t           defaults = ctrl_default(VARIANT);
   real                 middle;
@@ -499,6 +515,7 @@ endtask
 // DISPATCH
 
 task automatic run_cdr_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "cdr_sr_p100ppm": test_cdr(VARIANT_SR, 100.0);
     "cdr_sr_m100ppm": test_cdr(VARIANT_SR, -100.0);

@@ -74,6 +74,7 @@ endfunction
 
 // Error trace, flip edges and phase-code steps, sampled once per cycle
 task automatic inservice_start();
+  /*verilator no_inline_task*/
   if (inservice_started) return;
   inservice_started = 1'b1;
   fork
@@ -98,10 +99,12 @@ function automatic longint errors_between(longint first, longint last);
 endfunction
 
 task automatic wait_until(longint target);
+  /*verilator no_inline_task*/
   while (cycle < target) wait_cycles(1);
 endtask
 
 task automatic seq_read(output seq_view_t view);
+  /*verilator no_inline_task*/
   logic [31:0] set_word;
   logic [31:0] cdr;
   logic [31:0] freq;
@@ -129,6 +132,7 @@ endfunction
 
 // Snapshots until the state is reached; returns the cycles it took, or -1
 task automatic wait_state(input int want, input longint limit, output longint took);
+  /*verilator no_inline_task*/
   seq_view_t view;
   longint    start = cycle;
   took = -1;
@@ -140,6 +144,7 @@ endtask
 
 // Polls IRQ_STATUS until the event bit is set; returns the cycles it took, or -1
 task automatic wait_event(input int event_bit, input longint limit, output longint took);
+  /*verilator no_inline_task*/
   logic   [31:0] status;
   longint        start = cycle;
   took = -1;
@@ -152,12 +157,14 @@ endtask
 
 // Polls COMMIT_STATUS until the commit in flight ends
 task automatic wait_commit_end(input longint limit, output logic [31:0] status);
+  /*verilator no_inline_task*/
   longint start = cycle;
   do reg_read(REG_COMMIT_STATUS, status); while (status[0] && cycle - start < limit);
   expect_that(!status[0], $sformatf("commit still busy after %0d cycles", limit));
 endtask
 
 task automatic raw_commit(group_mask_t mask, int bank);
+  /*verilator no_inline_task*/
   logic slverr;
   apb.write(REG_COMMIT, {23'b0, 1'(bank), 3'b0, mask}, 4'hf, slverr);
   expect_that(!slverr, $sformatf("COMMIT of mask 0x%02h from bank %0d accepted", mask, bank));
@@ -172,6 +179,7 @@ function automatic int forced_slips();
 endfunction
 
 task automatic force_loss_of_lock(real direction);
+  /*verilator no_inline_task*/
   repeat (forced_slips()) force_slip(direction);
 endtask
 
@@ -185,6 +193,7 @@ bit slip_running = 1'b0;
 int slip_ui = 0;
 
 task automatic slip_until_unlocked(input real direction, output longint took, output int ui);
+  /*verilator no_inline_task*/
   seq_view_t view;
   longint    start = cycle;
   int        window = 1 << ctrl_default(VARIANT).lock_window;
@@ -222,6 +231,7 @@ endfunction
 
 // The loop starts at the eye code in loop mode; START then runs the whole bring-up under noise
 task automatic inservice_bringup(stg_taps_file taps, int coefficients[$]);
+  /*verilator no_inline_task*/
   ctrl_grp_t   defaults = ctrl_default(VARIANT);
   seq_view_t   view;
   logic [31:0] word;
@@ -289,6 +299,7 @@ endtask
 
 // A CTRL commit in TRACK that lengthens the epoch and the TRACK commit timer
 task automatic long_epoch();
+  /*verilator no_inline_task*/
   ctrl_grp_t defaults = ctrl_default(VARIANT);
   ctrl_write(CTRL_EPOCH, 32'(INSERVICE_LONG_EPOCH));
   ctrl_write(CTRL_SEQ2, 32'(INSERVICE_LONG_TRACK));
@@ -297,6 +308,7 @@ endtask
 
 // Errors of the steady state over the window that ends now
 task automatic steady_errors(output longint errors);
+  /*verilator no_inline_task*/
   wait_cycles(STEADY_CYCLES);
   errors = errors_between(cycle - STEADY_CYCLES + 1, cycle);
 endtask
@@ -306,6 +318,7 @@ endtask
 // One software commit in TRACK: constant delay, phase-code step bound and the error rate of the
 // 1,000 output cycles from the first block of the new set against the reference window
 task automatic inservice_commit(string kind, group_mask_t mask, int bank, bit detector);
+  /*verilator no_inline_task*/
   seq_view_t         start_view;
   seq_view_t         end_view;
   inservice_result_t result;
@@ -365,6 +378,7 @@ task automatic inservice_commit(string kind, group_mask_t mask, int bank, bit de
 endtask
 
 task automatic test_inservice_commits(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   gear_grp_t    gear = gear_trk_default();
   int           coefficients[$];
@@ -419,6 +433,7 @@ endtask
 // A COEF commit granted in TRACK waits for a long epoch; a forced slip ends lock before its flip.
 // The commit holds cursor-only taps, which would close the eye if they were ever applied.
 task automatic test_inservice_abort(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   int                  coefficients[$];
   int                  cursor_only[$];
@@ -522,6 +537,7 @@ endfunction
 // A GEAR commit of a marker gear (frequency aid enabled with a zero step) is raised while the
 // sequencer re-acquires. It must wait for TRACK's commit, so the marker gear is in force at the end.
 task automatic test_inservice_order(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   gear_grp_t           gear = gear_trk_default();
   int                  coefficients[$];
@@ -607,6 +623,7 @@ endtask
 // A COEF bank swap raised in TRACK completes with pclk stopped; a forced slip then makes the
 // sequencer re-acquire through its own commits before pclk returns
 task automatic test_inservice_pclk(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   int                  coefficients[$];
   int                  bank;
@@ -706,6 +723,7 @@ endtask
 // DISPATCH
 
 task automatic run_inservice_test(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "inservice_commits_sr": test_inservice_commits(VARIANT_SR);

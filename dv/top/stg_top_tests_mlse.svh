@@ -15,6 +15,7 @@ localparam int MLSE_ALPHAS_LOOP[3] = '{56, 72, 64};
 
 // Taps of the taps file, MLSE on, manual phase, committed from bank 0
 task automatic configure_mlse(stg_taps_file taps, bit precode);
+  /*verilator no_inline_task*/
   write_coef(0, taps.coefficients, taps.feedback, taps.levels);
   write_shape(0, taps.taps, taps.main);
   bank_write(0, BANK_MLSE, 32'h1);
@@ -27,6 +28,7 @@ endtask
 
 // Reliability threshold and slicer margin in both banks, for the next COEF commits
 task automatic widen_thresholds();
+  /*verilator no_inline_task*/
   int rel_thr;
   int margin;
   if (!$value$plusargs("rel_thr=%d", rel_thr)) rel_thr = WIDE_REL_THR;
@@ -43,6 +45,7 @@ endfunction
 
 // Commits one mask from the free bank and checks that it flipped exactly once
 task automatic commit_counted(group_mask_t mask, string step);
+  /*verilator no_inline_task*/
   longint flips = flips_seen;
   commit_ok(mask, free_bank());
   expect_that(flips_seen == flips + 1, $sformatf(
@@ -146,6 +149,7 @@ endfunction
 
 // Needs tx.keep_line_indices set before the first symbol
 task automatic watch_flags();
+  /*verilator no_inline_task*/
   forever begin
     @(negedge clk_dsp);
     #(0.1ns);
@@ -157,6 +161,7 @@ endtask
 // The accounting and the sink count the same blocks, from the next negative edge on
 task automatic count_flags(input longint blocks, output flag_count_t counted,
                            output flag_count_t sink_counted);
+  /*verilator no_inline_task*/
   longint errors;
   longint flagged_wrong;
   longint unflagged_wrong;
@@ -182,6 +187,7 @@ endtask
 // PRBS31 WITH THE MLSE
 
 task automatic test_mlse_prbs31();
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   if (!needs(VARIANT_LR)) return;
   watchdog_limit = 3 * prbs_blocks() + 20000;
@@ -203,6 +209,7 @@ endtask
 // one, and the lookahead of the last old block in the first new one. The middle commits change
 // alpha with the enable, so the warm-up of the first enabled block meets new references.
 task automatic test_mlse_switch(bit precode);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           alphas[4] = '{48, 80, 56, 72};
   if (!needs(VARIANT_LR)) return;
@@ -244,6 +251,7 @@ endtask
 // ALPHA UNDER TRAFFIC
 
 task automatic test_mlse_alpha();
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   if (!needs(VARIANT_LR)) return;
   watchdog_limit = 80000;
@@ -288,6 +296,7 @@ endtask
 // With precoding, a wrong level corrupts its own decoded symbol and the next one, and the flag
 // of the output symbol is its own decision's flag or the previous one's
 task automatic test_mlse_precode_noise();
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   real          noise;
   longint       blocks = (LANES <= 32) ? 10000 : 2000;
@@ -346,6 +355,7 @@ endtask
 // DISPATCH
 
 task automatic run_mlse_test(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "lr_prbs31_mlse": test_mlse_prbs31();

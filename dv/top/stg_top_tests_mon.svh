@@ -16,6 +16,7 @@ localparam int DRAIN_WAIT = 64;  // DSP cycles for the pipeline to empty of vali
 
 // Background processes for the pause, the periodic drops and the irq edges
 task automatic mon_start();
+  /*verilator no_inline_task*/
   if (mon_started) return;
   mon_started = 1'b1;
   fork
@@ -48,6 +49,7 @@ endfunction
 // COMMANDS AND READOUT
 
 task automatic command(int which);
+  /*verilator no_inline_task*/
   logic        slverr;
   logic [31:0] status;
   int          polls = 0;
@@ -62,6 +64,7 @@ endtask
 
 // Snapshot of the monitor fields, with the model blocks around it
 task automatic mon_snapshot(output mon_status_t seen, output longint first, output longint last);
+  /*verilator no_inline_task*/
   logic [31:0] word;
   first = model.index - 1;
   snapshot();
@@ -92,6 +95,7 @@ endfunction
 
 // The snapshot must equal the model's monitor status after one edge of its window
 task automatic check_snapshot(string step, output mon_status_t seen);
+  /*verilator no_inline_task*/
   longint first;
   longint last;
   longint found;
@@ -115,6 +119,7 @@ endtask
 
 task automatic hist_read(input int bin, output int count, output longint first,
                          output longint last);
+  /*verilator no_inline_task*/
   logic [31:0] word;
   int          polls = 0;
   first = model.index - 1;
@@ -130,6 +135,7 @@ endtask
 
 // Every bin against the model once nothing is in flight
 task automatic check_hist(string step, output int filled);
+  /*verilator no_inline_task*/
   int count;
   longint first;
   longint last;
@@ -160,6 +166,7 @@ endtask
 
 // A read while counting returns a count the bin had at some point during the read
 task automatic check_hist_live(string step, int bin, int slack);
+  /*verilator no_inline_task*/
   int     count;
   longint first;
   longint last;
@@ -179,25 +186,30 @@ task automatic check_hist_live(string step, int bin, int slack);
 endtask
 
 task automatic irq_status(output logic [31:0] status);
+  /*verilator no_inline_task*/
   reg_read(REG_IRQ_STATUS, status);
 endtask
 
 task automatic irq_clear(logic [31:0] bits);
+  /*verilator no_inline_task*/
   reg_write(REG_IRQ_STATUS, bits);
 endtask
 
 // Pause: every block invalid until the pipeline holds no valid block
 task automatic pause_traffic();
+  /*verilator no_inline_task*/
   mon_pause = 1'b1;
   wait_cycles(DRAIN_WAIT);
 endtask
 
 task automatic resume_traffic();
+  /*verilator no_inline_task*/
   mon_pause = 1'b0;
 endtask
 
 // HIST_RUN on a quiet pipeline, so the model starts counting on the same block
 task automatic hist_start();
+  /*verilator no_inline_task*/
   pause_traffic();
   command(CMD_HIST_RUN);
   wait_cycles(HIST_CLEAR_WAIT);
@@ -206,6 +218,7 @@ task automatic hist_start();
 endtask
 
 task automatic hist_finish();
+  /*verilator no_inline_task*/
   pause_traffic();
   command(CMD_HIST_STOP);
   model.mon.hist_stop();
@@ -217,6 +230,7 @@ endtask
 // Channel with fixed taps at the manual phase, monitors set by the CTRL word
 task automatic mon_link(pattern_e pattern, bit precode, logic [31:0] monitors, bit lane_rev = 1'b0,
                         bit bit_swap = 1'b0, real noise = 0.0);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   power_on();
   mon_start();
@@ -237,6 +251,7 @@ task automatic mon_link(pattern_e pattern, bit precode, logic [31:0] monitors, b
 endtask
 
 task automatic commit_ctrl_word(int word, logic [31:0] data);
+  /*verilator no_inline_task*/
   ctrl_write(word, data);
   commit_ok(groups(0, 0, 0, 0, 1), free_bank());
 endtask
@@ -258,6 +273,7 @@ endfunction
 
 // Waits until the transmitter has sent every marked bit and the checker has counted it
 task automatic wait_injected();
+  /*verilator no_inline_task*/
   int waited = 0;
   while (tx.error_at.size() != 0 && waited < 20000) begin
     wait_cycles(1);
@@ -272,6 +288,7 @@ endtask
 // Errors in separate blocks, a block of 31 errors, then a block of 32 errors and the blocks
 // after it. Returns the number the checker must count and the number injected.
 task automatic prbs_scenario(output longint counted, output longint injected);
+  /*verilator no_inline_task*/
   longint start;
   int     singles[6] = '{1, 2, 1, 3, 1, 5};
   counted  = 0;
@@ -303,6 +320,7 @@ endtask
 
 task automatic test_mon_prbs(variant_e variant, pattern_e pattern, int poly, bit precode,
                              bit lane_rev, bit bit_swap);
+  /*verilator no_inline_task*/
   mon_status_t status;
   longint      counted;
   longint      injected;
@@ -366,6 +384,7 @@ endtask
 // HISTOGRAM
 
 task automatic test_mon_hist(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   int                  filled;
   logic         [31:0] word;
@@ -441,6 +460,7 @@ endtask
 // SNR METER
 
 task automatic test_mon_snr(variant_e variant);
+  /*verilator no_inline_task*/
   mon_status_t status;
   int          windows[3] = '{6, 10, 3};
   if (!needs(variant)) return;
@@ -473,6 +493,7 @@ endtask
 
 // A single error, raised as a PRBS event in the model before the task returns
 task automatic prbs_event();
+  /*verilator no_inline_task*/
   int events = model.mon.prbs_events.size();
   int waited = 0;
   inject_block(block_start(4), 1, 11);
@@ -484,6 +505,7 @@ task automatic prbs_event();
 endtask
 
 task automatic test_mon_irq(variant_e variant);
+  /*verilator no_inline_task*/
   logic [31:0] word;
   int          rises;
   int          hits = 0;
@@ -656,6 +678,7 @@ typedef enum {
 } mon_access_e;
 
 task automatic mon_access(mon_access_e kind, output logic [31:0] data, output logic slverr);
+  /*verilator no_inline_task*/
   data = '0;
   case (kind)
     MON_READ_SNAPSHOT: apb.read(REG_SNAP_PRBS_ERR, data, slverr);
@@ -667,6 +690,7 @@ endtask
 // rst_dsp_n rises after a pclk edge and before the one that samples the setup phase
 task automatic mon_dsp_reset(int cycles, mon_access_e kind, output logic [31:0] data,
                              output logic slverr);
+  /*verilator no_inline_task*/
   @(posedge clk_dsp);
   dsp_reset_hold = 1'b1;
   active_bank = -1;
@@ -681,6 +705,7 @@ task automatic mon_dsp_reset(int cycles, mon_access_e kind, output logic [31:0] 
 endtask
 
 task automatic mon_apb_reset(mon_access_e kind, output logic [31:0] data, output logic slverr);
+  /*verilator no_inline_task*/
   @(apb.cb);
   apb.presetn <= 1'b0;
   model.apb_reset();
@@ -696,6 +721,7 @@ task automatic mon_apb_reset(mon_access_e kind, output logic [31:0] data, output
 endtask
 
 task automatic test_mon_reset(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   mon_status_t         status;
   mon_status_t         first_status;
@@ -792,6 +818,7 @@ endtask
 // DISPATCH
 
 task automatic run_mon_test(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "mon_prbs7_sr": test_mon_prbs(VARIANT_SR, PATTERN_PRBS7, 0, 1'b1, 1'b0, 1'b0);

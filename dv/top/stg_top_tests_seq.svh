@@ -18,6 +18,7 @@ longint seq_snapshots = 0;
 // IRQ WATCH
 
 task automatic seq_watch();
+  /*verilator no_inline_task*/
   if (seq_watching) return;
   seq_watching = 1'b1;
   fork
@@ -30,6 +31,7 @@ endtask
 
 // Clears every event and enables only the one to be waited for
 task automatic seq_arm(int event_bit);
+  /*verilator no_inline_task*/
   reg_write(REG_IRQ_ENABLE, 32'(1 << event_bit));
   irq_clear(32'h7f);
   wait_pclk(4);
@@ -85,6 +87,7 @@ endfunction
 
 // Mean of the AGC measure at the reset gain, the channel at the eye centre in manual mode
 task automatic seq_measure_target(stg_taps_file taps);
+  /*verilator no_inline_task*/
   if (seq_target >= 0) return;
   power_on();
   make_channel(taps, PATTERN_PRBS31, 1'b0);
@@ -99,6 +102,7 @@ endtask
 // Fresh resets, preset taps, the manual walk to the start code with no data, then loop mode,
 // the AGC and adaptation enabled by one CTRL commit. The link is left in IDLE with no signal.
 task automatic seq_prepare(stg_taps_file taps, int code, int t_ffe);
+  /*verilator no_inline_task*/
   ctrl_grp_t defaults = ctrl_default(VARIANT);
   int walked = 0;
   source = SOURCE_IDLE;
@@ -133,6 +137,7 @@ endtask
 // START just after an AGC window ends, so that the crossing of the command cannot straddle the
 // end of a window and every block is invalid around it
 task automatic seq_start(bit expect_error = 1'b0);
+  /*verilator no_inline_task*/
   logic slverr;
   int   waited = 0;
   while (model.agc.count != 1 && waited < 1000) begin
@@ -149,6 +154,7 @@ endtask
 
 // Channel on at the given level, after the transmitter is made
 task automatic seq_apply_signal(stg_taps_file taps, real ppm, real jitter, real amplitude);
+  /*verilator no_inline_task*/
   make_channel(taps, PATTERN_PRBS31, 1'b0);
   channel.ppm = ppm;
   channel.sj_amplitude = jitter;
@@ -163,6 +169,7 @@ endtask
 // The loop, AGC and sequencer fields must show the model's state after one edge of the snapshot
 task automatic seq_snapshot(string step, output logic [31:0] cdr, output logic [31:0] agc,
                             output logic [31:0] set_word, output logic [31:0] bringup);
+  /*verilator no_inline_task*/
   logic   [31:0] freq;
   longint        first = model.index;
   longint        found = -1;
@@ -204,6 +211,7 @@ endtask
 // WAITS ON THE MODEL
 
 task automatic seq_wait_state(seq_state_e state, longint limit, string step);
+  /*verilator no_inline_task*/
   longint start = cycle;
   while (model.seq.state != state && cycle - start < limit) wait_cycles(1);
   expect_that(model.seq.state == state, $sformatf(
@@ -213,6 +221,7 @@ endtask
 
 // Waits for the BRINGUP_DONE interrupt; returns the bench's count from the signal, or -1
 task automatic seq_wait_done(string step, longint limit, output longint counted);
+  /*verilator no_inline_task*/
   longint start = cycle;
   while (seq_irq_cycle < 0 && cycle - start < limit) wait_cycles(1);
   counted = (seq_irq_cycle < 0) ? -1 : seq_irq_cycle - seq_signal_on;
@@ -221,6 +230,7 @@ endtask
 
 // BRINGUP_DONE, SNAP_BRINGUP against the bench and the model, TRACK with lock and tracking gear
 task automatic seq_check_done(string step, longint counted, output longint figure);
+  /*verilator no_inline_task*/
   logic [31:0] cdr;
   logic [31:0] agc;
   logic [31:0] set_word;
@@ -252,6 +262,7 @@ endtask
 
 // Error-free PRBS31 after TRACK, on a sink that aligns afresh
 task automatic seq_check_data(string step);
+  /*verilator no_inline_task*/
   sink = new(tx);
   sink.report_errors = 1'b0;
   sink.max_search_blocks = 4000;
@@ -262,6 +273,7 @@ endtask
 // One bring-up from IDLE; returns SNAP_BRINGUP
 task automatic seq_bringup(stg_taps_file taps, int code, real ppm, real jitter, int t_ffe,
                            output longint figure);
+  /*verilator no_inline_task*/
   string  step = $sformatf("%0.0f ppm, SJ %0.2f UI, start code %0d", ppm, jitter, code);
   longint counted;
   seq_prepare(taps, code, t_ffe);
@@ -287,6 +299,7 @@ endfunction
 
 // Codes 0 and 64 at one frequency offset, default timers
 task automatic test_seq_bringup(variant_e variant, real ppm, real jitter);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   int           codes[2] = '{0, 64};
   longint       figure;
@@ -307,6 +320,7 @@ endtask
 // The signal goes away; WAIT_SIGNAL and then AGC are seen in snapshots, and the signal returns
 // at the given level
 task automatic seq_lose_signal(string step, real amplitude);
+  /*verilator no_inline_task*/
   logic [31:0] cdr;
   logic [31:0] agc;
   logic [31:0] set_word;
@@ -339,6 +353,7 @@ endtask
 // DR-16: loss of signal in the middle of FFE convergence and in TRACK, each time returning 2 dB
 // weaker, with default timers
 task automatic test_seq_los(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   real          weaker = 10.0 ** (-WEAKER_DB / 20.0);
   longint       figure;
@@ -393,6 +408,7 @@ endtask
 // No signal within t_sigdet ends in FAIL; a CTRL commit there lengthens t_sigdet, and the next
 // START waits for a signal that comes after the old timer
 task automatic test_seq_fail(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   ctrl_grp_t           defaults = ctrl_default(VARIANT);
   int                  longer = 4 * int'(defaults.t_sigdet);
@@ -448,6 +464,7 @@ endtask
 
 // rst_dsp_n rises after a pclk edge and before the one that samples a CMD START write
 task automatic seq_dsp_reset(int cycles, output logic slverr);
+  /*verilator no_inline_task*/
   @(posedge clk_dsp);
   dsp_reset_hold = 1'b1;
   active_bank = -1;
@@ -462,6 +479,7 @@ task automatic seq_dsp_reset(int cycles, output logic slverr);
 endtask
 
 task automatic seq_apb_reset(output logic slverr);
+  /*verilator no_inline_task*/
   @(apb.cb);
   apb.presetn <= 1'b0;
   model.apb_reset();
@@ -479,6 +497,7 @@ endtask
 // A DSP reset in ACQUIRE returns the sequencer to IDLE; software recommits and starts again, and an
 // APB reset in FFE leaves the bring-up to finish
 task automatic test_seq_reset(variant_e variant);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   ctrl_grp_t           defaults = ctrl_default(VARIANT);
   seq_state_e          state_before;
@@ -540,6 +559,7 @@ endtask
 // DISPATCH
 
 task automatic run_seq_test(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "seq_bringup_sr_0ppm": test_seq_bringup(VARIANT_SR, 0.0, 0.1);

@@ -39,6 +39,7 @@ endfunction
 
 // Transmitter and channel of the LR taps file with the run's noise, frequency offset and jitter
 task automatic ser_channel(stg_taps_file taps);
+  /*verilator no_inline_task*/
   real value;
   tx = new(PATTERN_PRBS31, seed, 1'b0);
   tx.set_fir(taps.tx_fir, taps.tx_main);
@@ -56,6 +57,7 @@ endtask
 
 // Counts the symbols, dumping the samples from a lead before the first counted block
 task automatic ser_measure(longint symbols);
+  /*verilator no_inline_task*/
   longint blocks = (symbols + LANES - 1) / LANES;
   longint limit;
   ser_dump = new(ser_dump_path, tx, adc);
@@ -78,6 +80,7 @@ endtask
 
 // The dump gets the counted range and the bench's count for the comparison script
 task automatic ser_report();
+  /*verilator no_inline_task*/
   int file;
   expect_that(sink.aligned, $sformatf(
               "PCS sink aligned (%0d valid blocks searched)", sink.searched_blocks));
@@ -111,6 +114,7 @@ endtask
 
 // Sign-sign LMS from the file's taps with the default steps, the main and first precursor held
 task automatic ser_adapt(stg_taps_file taps, int cycles);
+  /*verilator no_inline_task*/
   logic [NT_MAX-1:0] holds = '0;
   holds[taps.main] = 1'b1;
   if (taps.main > 0) holds[taps.main-1] = 1'b1;
@@ -123,6 +127,7 @@ endtask
 // LR symbol error rate on PRBS31 with MLSE on, at a fixed phase or in loop mode, scored
 // against the floating-point model on the same dumped samples
 task automatic test_ser();
+  /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   longint symbols;
   int acquire_cycles;

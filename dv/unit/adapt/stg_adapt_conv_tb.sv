@@ -199,31 +199,37 @@ module stg_adapt_conv_tb;
   // REGISTER ACCESS
 
   task automatic wait_cycles(longint cycles);
+    /*verilator no_inline_task*/
     repeat (cycles) @(posedge clk_dsp);
   endtask
 
   task automatic reg_read(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
+    /*verilator no_inline_task*/
     logic slverr;
     apb.read(addr, data, slverr);
     if (slverr) $fatal(1, "read of 0x%03h returned PSLVERR", addr);
   endtask
 
   task automatic reg_write(input logic [ADDR_W-1:0] addr, input logic [31:0] data);
+    /*verilator no_inline_task*/
     logic slverr;
     apb.write(addr, data, 4'hf, slverr);
     if (slverr) $fatal(1, "write of 0x%08h to 0x%03h returned PSLVERR", data, addr);
   endtask
 
   task automatic bank_write(int word, logic [31:0] data, int bank = 0);
+    /*verilator no_inline_task*/
     reg_write(((bank == 0) ? REG_BANK0 : REG_BANK1) + ADDR_W'(4 * word), data);
   endtask
 
   task automatic ctrl_write(int word, logic [31:0] data);
+    /*verilator no_inline_task*/
     reg_write(REG_CTRL + ADDR_W'(4 * word), data);
   endtask
 
   // Commit from a bank and wait until it is done
   task automatic commit(group_mask_t mask, bit bank = 1'b0);
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int          polls = 0;
     reg_write(REG_COMMIT, {23'b0, bank, 3'b0, mask});
@@ -242,6 +248,7 @@ module stg_adapt_conv_tb;
   // BRING-UP
 
   task automatic power_on();
+    /*verilator no_inline_task*/
     logic [31:0] status;
     int          polls = 0;
     apb.presetn = 1'b0;
@@ -260,6 +267,7 @@ module stg_adapt_conv_tb;
   endtask
 
   task automatic make_channel();
+    /*verilator no_inline_task*/
     string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
     tx = new(PATTERN_PRBS31, seed, 1'b0);
     tx.set_fir(taps.tx_fir, taps.tx_main);
@@ -276,6 +284,7 @@ module stg_adapt_conv_tb;
   // Start taps, the file's shape, levels and feedback tap, frozen, manual phase at the file's code.
   // The main tap and the first precursor are held, at the file's main cursor.
   task automatic configure();
+    /*verilator no_inline_task*/
     for (int word = 0; word < NT; word++) begin
       int value = (word < taps.taps) ? taps.coefficients[word] : 0;
       if (start == "cursor" && word != taps.main) value = 0;
@@ -293,6 +302,7 @@ module stg_adapt_conv_tb;
   endtask
 
   task automatic settle_manual();
+    /*verilator no_inline_task*/
     int waited = 0;
     while (int'(pi_code) != taps.pi_code && waited < 1000) begin
       wait_cycles(1);
@@ -316,6 +326,7 @@ module stg_adapt_conv_tb;
   // Converged is the first window from which every later window stays within 10 percent of
   // the final error power (the mean of the last FINAL_WINDOWS windows).
   task automatic report(int frozen_windows);
+    /*verilator no_inline_task*/
     real    final_power = 0.0;
     real    start_power = 0.0;
     int     converged = -1;
@@ -377,6 +388,7 @@ module stg_adapt_conv_tb;
 
   // Study: the rounded mean taps and the final levels and feedback tap, frozen, for four windows
   task automatic refreeze();
+    /*verilator no_inline_task*/
     set_t set = work_set;
     real  frozen = 0.0;
     for (int tap = 0; tap < NT; tap++) begin

@@ -233,6 +233,7 @@ module stg_cdr_tb;
   end
 
   task automatic wait_cycles(longint count);
+    /*verilator no_inline_task*/
     repeat (count) @(posedge clk_dsp);
   endtask
 
@@ -269,6 +270,7 @@ module stg_cdr_tb;
   endfunction
 
   task automatic start_channel(real ppm, longint unsigned channel_seed);
+    /*verilator no_inline_task*/
     string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
     string pulse_path;
     real   gain_db;
@@ -292,6 +294,7 @@ module stg_cdr_tb;
   endtask
 
   task automatic reset_dut();
+    /*verilator no_inline_task*/
     source_on = 1'b0;
     rst_dsp_n = 1'b0;
     wait_cycles(4);
@@ -304,6 +307,7 @@ module stg_cdr_tb;
   localparam int THRESHOLD[THRESHOLDS] = '{6, 8, 10, 12, 16, 20};
 
   task automatic sweep(bit cursor_only, int blocks);
+    /*verilator no_inline_task*/
     string label = cursor_only ? "cursor" : "preset";
     set0 = taps_set(cursor_only);
     set0.ctrl.cdr_manual = 1'b1;
@@ -392,6 +396,7 @@ module stg_cdr_tb;
   bit data_at_flip = 1'b0;
 
   task automatic start_loop(int start_code, real ppm, set_t loop_set);
+    /*verilator no_inline_task*/
     int approach;
     reset_dut();
     set0 = loop_set;
@@ -422,6 +427,7 @@ module stg_cdr_tb;
   endtask
 
   task automatic wait_lock(int limit, output longint lock_time);
+    /*verilator no_inline_task*/
     longint start = cycle;
     lock_time = -1;
     while (cycle - start < limit) begin
@@ -435,6 +441,7 @@ module stg_cdr_tb;
 
   // Lock in time, at the eye, and error-free symbols afterwards
   task automatic check_acquire(string label, int start_code, real ppm);
+    /*verilator no_inline_task*/
     longint lock_time;
     int distance;
     start_loop(start_code, ppm, taps_set(1'b0));
@@ -476,6 +483,7 @@ module stg_cdr_tb;
   endtask
 
   task automatic test_acquire(real ppm);
+    /*verilator no_inline_task*/
     for (int start = 0; start < 8; start++) begin
       check_acquire("acquire", 16 * start, ppm);
     end
@@ -483,6 +491,7 @@ module stg_cdr_tb;
 
   // 0.1 UI of sinusoidal jitter on top of the frequency offset, from codes 0 and 64
   task automatic test_acquire_jitter(real ppm);
+    /*verilator no_inline_task*/
     sj_ui = 0.1;
     data_at_flip = 1'b1;
     check_acquire("acquire with SJ", 0, ppm);
@@ -491,6 +500,7 @@ module stg_cdr_tb;
 
   // Stable false zeros of the sweep, below and above the eye
   task automatic test_escape();
+    /*verilator no_inline_task*/
     int zeros[$];
     if (VARIANT == VARIANT_LR) zeros = '{3, 5};
     else zeros = '{9, 104};
@@ -509,6 +519,7 @@ module stg_cdr_tb;
 
   // Rewrites the set that is not in use and flips to it, as a commit would
   task automatic flip_to(set_t next);
+    /*verilator no_inline_task*/
     wait_cycles(64);
     @(negedge clk_dsp);
     if (bench_tag) set0 = next;
@@ -518,6 +529,7 @@ module stg_cdr_tb;
 
   // A gear shift to tracking in the middle of an escape ramp (pmax 16 in both gears)
   task automatic test_gear_ramp();
+    /*verilator no_inline_task*/
     set_t acquisition = taps_set(1'b0);
     longint waited = 0;
     int start_code = (VARIANT == VARIANT_LR) ? 3 : 9;
@@ -554,6 +566,7 @@ module stg_cdr_tb;
 
   // Lock at the eye, tracking gear, then one UI of channel phase in 64 cycles each way
   task automatic test_slip();
+    /*verilator no_inline_task*/
     longint lock_time;
     int pushes[2] = '{2, -2};
     start_loop(eye_centre(), 0.0, taps_set(1'b0));
@@ -615,6 +628,7 @@ module stg_cdr_tb;
 
   // Hold the loop while locked at 200 ppm: f holds and theta keeps moving by f
   task automatic test_hold();
+    /*verilator no_inline_task*/
     longint lock_time;
     logic signed [FREQ_W-1:0] held;
     longint moved = 0;
@@ -657,6 +671,7 @@ module stg_cdr_tb;
   longint closed_max = 0;
 
   task automatic watch_start();
+    /*verilator no_inline_task*/
     windows_seen = 0;
     windows_slipped = 0;
     lock_falls = 0;
@@ -680,6 +695,7 @@ module stg_cdr_tb;
 
   // Judged windows while tracking: lock held, every window within the loss-of-lock limits
   task automatic watch_windows(string label, int windows, ctrl_grp_t ctrl);
+    /*verilator no_inline_task*/
     longint sink_before = sink.slips;
     longint late_before = slips_late_seen;
     longint early_before = slips_early_seen;
@@ -726,6 +742,7 @@ module stg_cdr_tb;
 
   // Lock in the acquisition gear, shift to tracking, then 0.1 UI of jitter at each frequency
   task automatic test_track_jitter(real ppm);
+    /*verilator no_inline_task*/
     set_t   tracking = tracking_trial();
     longint lock_time;
     real    amplitude = 0.1;
@@ -768,6 +785,7 @@ module stg_cdr_tb;
 
   // Noise as in the in-service tests, lock, tracking gear, then a second tracking gear
   task automatic test_track_gear();
+    /*verilator no_inline_task*/
     set_t   acquisition = taps_set(1'b0);
     set_t   tracking;
     set_t   shifted;
@@ -980,6 +998,7 @@ module stg_cdr_tb;
 
   // Mean of |trimmed sample| over lanes 0 to 15, from the bench's own ADC blocks
   task automatic measure_magnitude(int blocks, int gain, output real mean);
+    /*verilator no_inline_task*/
     longint total = 0;
     for (int b = 0; b < blocks; b++) begin
       @(posedge clk_dsp);
@@ -995,6 +1014,7 @@ module stg_cdr_tb;
   endtask
 
   task automatic check_agc(int offset_codes);
+    /*verilator no_inline_task*/
     set_t set = taps_set(1'b0);
     real  m32;
     real  mean;
@@ -1048,6 +1068,7 @@ module stg_cdr_tb;
   endtask
 
   task automatic test_sigdet();
+    /*verilator no_inline_task*/
     set_t set = taps_set(1'b0);
     real  full;
     real  reduced;
@@ -1095,6 +1116,7 @@ module stg_cdr_tb;
   endtask
 
   task automatic run_test(string name);
+    /*verilator no_inline_task*/
     case (name)
       "sweep": begin
         sweep(1'b0, 200);

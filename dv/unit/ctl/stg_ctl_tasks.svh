@@ -1,15 +1,18 @@
 // WAITS
 // Returns REQUEST_SKEW after a DSP edge, where tests change DSP-side inputs
 task automatic dsp_wait(int cycles);
+  /*verilator no_inline_task*/
   repeat (cycles) @(posedge clk_dsp);
   #(REQUEST_SKEW);
 endtask
 
 task automatic pclk_wait(int cycles);
+  /*verilator no_inline_task*/
   repeat (cycles) @(posedge pclk);
 endtask
 
 task automatic power_on_reset();
+  /*verilator no_inline_task*/
   repeat (8) @(posedge pclk);
   apb.presetn <= 1'b1;
   dsp_wait(1);
@@ -27,6 +30,7 @@ function automatic logic [ADDR_W-1:0] ctrl_addr(int word);
 endfunction
 
 task automatic read_reg(input logic [ADDR_W-1:0] addr, output word_t data);
+  /*verilator no_inline_task*/
   logic slverr;
   presetn_seen_low = 0;
   apb.read(addr, data, slverr);
@@ -34,6 +38,7 @@ task automatic read_reg(input logic [ADDR_W-1:0] addr, output word_t data);
 endtask
 
 task automatic write_reg(input logic [ADDR_W-1:0] addr, input word_t data);
+  /*verilator no_inline_task*/
   logic slverr;
   write_reg_strobe(addr, data, 4'hf, slverr);
 endtask
@@ -68,6 +73,7 @@ endfunction
 // Write with the model check of its outcome and effect
 task automatic write_reg_strobe(input logic [ADDR_W-1:0] addr, input word_t data,
                                 input logic [3:0] strobe, output logic slverr);
+  /*verilator no_inline_task*/
   reg_kind_e kind;
   int blocked;
   word_t counted;
@@ -146,11 +152,13 @@ endtask
 
 // COMMITS
 task automatic commit_write(input group_mask_t mask, input bit bank_select, output logic slverr);
+  /*verilator no_inline_task*/
   write_reg_strobe(REG_COMMIT, 32'(mask) | (32'(bank_select) << 8), 4'hf, slverr);
 endtask
 
 // Commit that must be accepted; leaves the record in last_commit
 task automatic commit_start(input group_mask_t mask, input bit bank_select);
+  /*verilator no_inline_task*/
   logic  slverr;
   logic  status_error;
   word_t status;
@@ -167,6 +175,7 @@ task automatic commit_start(input group_mask_t mask, input bit bank_select);
 endtask
 
 task automatic wait_commit_end(input realtime timeout_us);
+  /*verilator no_inline_task*/
   word_t   status;
   realtime deadline;
   deadline = $realtime + timeout_us * 1.0e6;
@@ -178,6 +187,7 @@ task automatic wait_commit_end(input realtime timeout_us);
 endtask
 
 task automatic commit_done(input group_mask_t mask, input bit bank_select);
+  /*verilator no_inline_task*/
   commit_start(mask, bank_select);
   wait_commit_end(400.0);
   if (model.result != RESULT_DONE)
@@ -185,6 +195,7 @@ task automatic commit_done(input group_mask_t mask, input bit bank_select);
 endtask
 
 task automatic wait_ready(input realtime timeout_us);
+  /*verilator no_inline_task*/
   word_t   status;
   realtime deadline;
   deadline = $realtime + timeout_us * 1.0e6;
@@ -201,10 +212,12 @@ endfunction
 
 // CONTENTS
 task automatic fill_bank(int index);
+  /*verilator no_inline_task*/
   for (int word = 0; word < BANK_WORDS; word++) write_reg(bank_addr(index, word), $urandom);
 endtask
 
 task automatic fill_shadow(int epoch_log2);
+  /*verilator no_inline_task*/
   word_t data;
   for (int word = 0; word < CTRL_WORDS; word++) begin
     data = $urandom;
@@ -214,6 +227,7 @@ task automatic fill_shadow(int epoch_log2);
 endtask
 
 task automatic set_epoch(int epoch_log2);
+  /*verilator no_inline_task*/
   word_t data;
   data = model.shadow[CTRL_EPOCH];
   data[3:0] = 4'(epoch_log2);
@@ -223,22 +237,26 @@ endtask
 
 // Polls until a commit record has flipped or its copy is seen
 task automatic wait_flipped(stg_ctl_commit record, int cycles);
+  /*verilator no_inline_task*/
   for (int count = 0; count < cycles && !record.flipped; count++) dsp_wait(1);
   if (!record.flipped) bench_error($sformatf("commit %0d did not flip", record.id));
 endtask
 
 task automatic wait_copied(stg_ctl_commit record, int cycles);
+  /*verilator no_inline_task*/
   for (int count = 0; count < cycles && record.copy_cycle < 0; count++) dsp_wait(1);
   if (record.copy_cycle < 0) bench_error($sformatf("copy of commit %0d not seen", record.id));
 endtask
 
 task automatic wait_request_seen(int cycles);
+  /*verilator no_inline_task*/
   for (int count = 0; count < cycles && cdc.commit_req !== 1'b1; count++) dsp_wait(1);
   if (cdc.commit_req !== 1'b1) bench_error("commit request not raised");
 endtask
 
 // Waits for an epoch count in a window, far from the next boundary of 2^bits
 task automatic wait_epoch_phase(int bits, int low, int high);
+  /*verilator no_inline_task*/
   int phase;
   for (int count = 0; count < (1 << bits) + 4; count++) begin
     phase = int'(epoch_count) % (1 << bits);
@@ -250,6 +268,7 @@ endtask
 
 // RESETS
 task automatic apb_reset_pulse(int cycles);
+  /*verilator no_inline_task*/
   @(posedge pclk);
   apb.presetn <= 1'b0;
   repeat (cycles) @(posedge pclk);
@@ -257,6 +276,7 @@ task automatic apb_reset_pulse(int cycles);
 endtask
 
 task automatic dsp_reset_pulse(int cycles);
+  /*verilator no_inline_task*/
   dsp_wait(1);
   rst_dsp_n = 1'b0;
   dsp_wait(cycles);
@@ -269,6 +289,7 @@ endtask
 task automatic apb_reset_then_access(input int cycles, input bit write_access,
                                      input logic [ADDR_W-1:0] addr, input word_t data,
                                      output word_t rdata, output logic slverr);
+  /*verilator no_inline_task*/
   @(posedge pclk);
   apb.presetn <= 1'b0;
   repeat (cycles - 1) @(posedge pclk);
@@ -295,6 +316,7 @@ endtask
 task automatic dsp_reset_then_access(input int cycles, input bit write_access,
                                      input logic [ADDR_W-1:0] addr, input word_t data,
                                      output word_t rdata, output logic slverr);
+  /*verilator no_inline_task*/
   realtime edge_time;
   realtime release_edge;
   dsp_wait(1);
@@ -338,11 +360,13 @@ endfunction
 
 // EVENTS
 task automatic pulse_event(int index);
+  /*verilator no_inline_task*/
   event_request[index] = 1'b1;
   dsp_wait(1);
 endtask
 
 task automatic wait_clear_done(int index);
+  /*verilator no_inline_task*/
   for (int count = 0; count < 400; count++) begin
     if (cdc.clear_req[index] === 1'b0 && cdc.clear_ack[index] === 1'b0) break;
     dsp_wait(1);
@@ -352,6 +376,7 @@ endtask
 
 // Snapshot registers, read and checked for one capture edge
 task automatic read_snapshot(output logic [31:0] count);
+  /*verilator no_inline_task*/
   word_t data;
   logic slverr;
   status_t pattern;
@@ -396,6 +421,7 @@ task automatic read_snapshot(output logic [31:0] count);
 endtask
 
 task automatic wait_cmd_idle(int command);
+  /*verilator no_inline_task*/
   word_t data;
   for (int count = 0; count < 200; count++) begin
     read_reg(REG_CMD_STATUS, data);
@@ -405,6 +431,7 @@ task automatic wait_cmd_idle(int command);
 endtask
 
 task automatic wait_hist_done();
+  /*verilator no_inline_task*/
   word_t data;
   for (int count = 0; count < 200; count++) begin
     read_reg(REG_HIST_DATA, data);

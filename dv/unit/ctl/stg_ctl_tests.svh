@@ -1,5 +1,6 @@
 // REGISTER ACCESS
 task automatic test_reg_access();
+  /*verilator no_inline_task*/
   word_t data;
   logic slverr;
   logic [3:0] strobe;
@@ -40,6 +41,7 @@ endtask
 
 // ERROR RESPONSES
 task automatic test_pslverr();
+  /*verilator no_inline_task*/
   word_t data;
   word_t earlier;
   logic slverr;
@@ -152,6 +154,7 @@ endtask
 
 // COMMITS OF EVERY GROUP MASK
 task automatic test_commit_groups();
+  /*verilator no_inline_task*/
   bit bank_select;
   logic slverr;
   word_t data;
@@ -186,6 +189,7 @@ endtask
 
 // DRAIN
 task automatic test_drain();
+  /*verilator no_inline_task*/
   word_t data;
   realtime busy_low;
   bit bank_select;
@@ -221,6 +225,7 @@ endtask
 
 // TWO COMMITS BACK TO BACK
 task automatic test_back_to_back();
+  /*verilator no_inline_task*/
   logic slverr;
   int refused;
   stg_ctl_commit first;
@@ -251,6 +256,7 @@ endtask
 
 // ADAPTATION UPDATES AT THE FLIP
 task automatic test_upd_flip();
+  /*verilator no_inline_task*/
   group_mask_t masks[8];
   bit bank_select;
   masks = '{5'b00001, 5'b00011, 5'b00010, 5'b10000, 5'b01000, 5'b10001, 5'b00001, 5'b11111};
@@ -275,6 +281,7 @@ endtask
 
 // APB RESET OVER THE COPY
 task automatic test_apb_reset_copy();
+  /*verilator no_inline_task*/
   int overlaps;
   realtime reset_start;
   realtime reset_end;
@@ -309,6 +316,7 @@ endtask
 
 // DSP RESET ALONE
 task automatic test_dsp_reset(bit mid_commit);
+  /*verilator no_inline_task*/
   word_t data;
   logic slverr;
   bit bank_select;
@@ -356,6 +364,7 @@ endtask
 
 // APB RESET ALONE
 task automatic test_apb_reset(bit mid_commit);
+  /*verilator no_inline_task*/
   word_t data;
   logic slverr;
   bit bank_select;
@@ -413,6 +422,7 @@ endtask
 
 // COMMIT WITH PCLK STOPPED
 task automatic test_pclk_stop_commit();
+  /*verilator no_inline_task*/
   realtime stopped;
   bit bank_select;
   set_epoch(6);
@@ -435,6 +445,7 @@ endtask
 
 // EVENTS WITH PCLK STOPPED
 task automatic test_pclk_stop_events();
+  /*verilator no_inline_task*/
   word_t data;
   logic [EVENTS-1:0] expected;
   expected = (1 << EV_LOS) | (1 << EV_PRBS);
@@ -469,6 +480,7 @@ endtask
 
 // INTERRUPT SET AND CLEAR ON ONE CYCLE
 task automatic test_irq_set_clear();
+  /*verilator no_inline_task*/
   word_t data;
   int dsp_hits;
   int apb_hits;
@@ -546,6 +558,7 @@ endtask
 
 // SNAPSHOT
 task automatic test_snapshot();
+  /*verilator no_inline_task*/
   logic [31:0] first;
   logic [31:0] last;
   logic [31:0] count;
@@ -577,6 +590,7 @@ endtask
 
 // COMMANDS
 task automatic test_cmd();
+  /*verilator no_inline_task*/
   logic slverr;
   int   earlier[CMDS];
   for (int command = 0; command < CMDS; command++) begin
@@ -612,6 +626,7 @@ endtask
 
 // HISTOGRAM READOUT
 task automatic test_hist();
+  /*verilator no_inline_task*/
   logic slverr;
   word_t data;
   logic [8:0] bin;
@@ -631,6 +646,7 @@ endtask
 
 // DSP RESET WITH A COMMIT IN FLIGHT
 task automatic test_dsp_reset_inflight();
+  /*verilator no_inline_task*/
   word_t data;
   bit bank_select;
   stg_ctl_commit record;
@@ -660,6 +676,7 @@ endtask
 
 // APB RESET WITH A COPY WAITING FOR A FAR BOUNDARY
 task automatic test_apb_reset_far_epoch();
+  /*verilator no_inline_task*/
   logic slverr;
   stg_ctl_commit first;
   int tries;
@@ -689,6 +706,7 @@ endtask
 
 // SEQUENCER PORT
 task automatic test_seq_grant();
+  /*verilator no_inline_task*/
   word_t data;
   set_epoch(4);
   for (int round = 0; round < 3; round++) begin
@@ -708,6 +726,7 @@ task automatic test_seq_grant();
 endtask
 
 task automatic test_seq_abort();
+  /*verilator no_inline_task*/
   for (int round = 0; round < 4; round++) begin
     wait_epoch_phase(8, 8, 40);
     fill_bank(free_bank());
@@ -728,6 +747,7 @@ task automatic test_seq_abort();
 endtask
 
 task automatic test_seq_commit();
+  /*verilator no_inline_task*/
   stg_ctl_commit record;
   gear_grp_t gear;
   longint done_edge;
@@ -769,6 +789,7 @@ endtask
 
 // RANDOM TRAFFIC
 task automatic test_random();
+  /*verilator no_inline_task*/
   int steps;
   int choice;
   word_t data;
@@ -844,6 +865,7 @@ task automatic test_random();
 endtask
 
 task automatic run_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "reg_access": test_reg_access();
     "pslverr": test_pslverr();

@@ -202,6 +202,7 @@ module stg_ffe_tb;
 
   // Checks the outputs after the last edge, then drives the block for the next edge
   task automatic cycle(bit reset, bit valid, bit tag, int data[]);
+    /*verilator no_inline_task*/
     stg_ffe_record record;
     longint number;
     @(negedge clk_dsp);
@@ -224,6 +225,7 @@ module stg_ffe_tb;
   endtask
 
   task automatic random_cycle(bit reset, int invalid_percent, int rail_percent, bit tag);
+    /*verilator no_inline_task*/
     int data  [];
     bit valid;
     data  = new[LANES];
@@ -233,6 +235,7 @@ module stg_ffe_tb;
   endtask
 
   task automatic drain(bit tag);
+    /*verilator no_inline_task*/
     repeat (LATENCY + SPAN + 2) random_cycle(1'b0, 100, 0, tag);
   endtask
 
@@ -240,6 +243,7 @@ module stg_ffe_tb;
 
   // Every tap count and cursor position, one shape per segment, alternating sets
   task automatic test_shapes();
+    /*verilator no_inline_task*/
     bit tag;
     tag = 1'b0;
     for (int ntap = 1; ntap <= TAPS; ntap++) begin
@@ -264,6 +268,7 @@ module stg_ffe_tb;
 
   // Random shapes and flips; a set is rewritten only when it has drained
   task automatic test_random(int blocks, int invalid_percent, int rail_percent);
+    /*verilator no_inline_task*/
     bit tag;
     tag = 1'b0;
     for (int block = 0; block < blocks; block++) begin
@@ -280,6 +285,7 @@ module stg_ffe_tb;
 
   // Tags alternate every block, so neighbours always come from the other set
   task automatic test_alternate();
+    /*verilator no_inline_task*/
     for (int round = 0; round < 8; round++) begin
       drain(1'b1);
       write_set(1'b0, random_shape_set(5));
@@ -292,6 +298,7 @@ module stg_ffe_tb;
 
   // Single and repeated reset cycles in the middle of traffic
   task automatic test_reset();
+    /*verilator no_inline_task*/
     bit tag;
     tag = 1'b0;
     for (int burst = 0; burst < 40; burst++) begin

@@ -94,6 +94,7 @@ module stg_mlse_tb;
   int saturated_windows;
 
   function automatic void fail(string reason);
+    /*verilator no_inline_task*/
     if (failure == "") failure = reason;
   endfunction
 
@@ -110,11 +111,13 @@ module stg_mlse_tb;
   // SETS
 
   function automatic int random_between(int low, int high);
+    /*verilator no_inline_task*/
     return low + int'($urandom_range(0, high - low));
   endfunction
 
   // Levels in order with alpha in [alpha_low, alpha_high], the rest of the set random
   function automatic set_t channel_set(int alpha_low, int alpha_high);
+    /*verilator no_inline_task*/
     set_t set;
     int   outer;
     int   inner;
@@ -134,6 +137,7 @@ module stg_mlse_tb;
   endfunction
 
   function automatic set_t random_set();
+    /*verilator no_inline_task*/
     set_t set;
     set = channel_set(0, 127);
     set.coef.level = 32'($urandom);
@@ -143,6 +147,7 @@ module stg_mlse_tb;
   endfunction
 
   function automatic set_t tie_set();
+    /*verilator no_inline_task*/
     set_t set;
     set = channel_set(0, 127);
     set.coef.feedback = 8'sd127;
@@ -156,16 +161,19 @@ module stg_mlse_tb;
 
   // A set may change once every block of its tag has left the unit
   function automatic bit set_idle(bit tag);
+    /*verilator no_inline_task*/
     return plan_last_tag[tag] + LATENCY + 1 < plan.size();
   endfunction
 
   function automatic void write_set(bit tag, set_t set);
+    /*verilator no_inline_task*/
     pending.write[tag] = 1'b1;
     pending.set[tag] = set;
     plan_set[tag] = set;
   endfunction
 
   function automatic void apply_writes(stg_mlse_item item);
+    /*verilator no_inline_task*/
     for (int tag = 0; tag < 2; tag++) begin
       if (!item.write[tag]) continue;
       if (last_tag_block[tag] + LATENCY + 1 >= edge_count + 1) begin
@@ -182,6 +190,7 @@ module stg_mlse_tb;
 
   function automatic void viterbi_check(stg_mlse_record previous, stg_mlse_record record,
                                         stg_mlse_record next, longint number);
+    /*verilator no_inline_task*/
     for (int first = 0; first < LANE_COUNT; first += SUB_BLOCK) begin
       int window[MLSE_WINDOW];
       int sym[SUB_BLOCK];
@@ -218,6 +227,7 @@ module stg_mlse_tb;
   endfunction
 
   function automatic void expect_block(longint number);
+    /*verilator no_inline_task*/
     stg_mlse_record record;
     stg_mlse_record previous;
     stg_mlse_record next;
@@ -236,6 +246,7 @@ module stg_mlse_tb;
   // Hand-worked decisions around a tie pattern starting at symbol position. Two sub-blocks
   // decide independently, so a pair split by a core boundary takes the lowest level on both sides.
   function automatic void check_tie(longint number, stg_mlse_record record);
+    /*verilator no_inline_task*/
     int position;
     bit split;
     position = record.tie_position;
@@ -263,6 +274,7 @@ module stg_mlse_tb;
   endfunction
 
   function automatic void check_output();
+    /*verilator no_inline_task*/
     longint number;
     stg_mlse_record record;
     bit expect_valid;
@@ -322,6 +334,7 @@ module stg_mlse_tb;
   // Tests plan their cycles as data and one driver loop holds the only wait. Verilator inlines
   // every call of a timed task into the initial coroutine, which then takes too long to compile.
   function automatic void cycle(bit reset, bit valid, bit tag, int y[], int tie_position);
+    /*verilator no_inline_task*/
     pending.reset = reset;
     pending.valid = valid;
     pending.tag = tag;
@@ -334,6 +347,7 @@ module stg_mlse_tb;
 
   // Checks the outputs after the last edge, then drives the block for the next edge
   task automatic run_plan();
+    /*verilator no_inline_task*/
     foreach (plan[index]) begin
       stg_mlse_item item;
       stg_mlse_record record;
@@ -377,10 +391,12 @@ module stg_mlse_tb;
   int run_left;
 
   function automatic int sat_y(int value);
+    /*verilator no_inline_task*/
     return int'(sat_signed(value, Y_W));
   endfunction
 
   function automatic int noise(int size);
+    /*verilator no_inline_task*/
     int sum;
     sum = 0;
     for (int i = 0; i < 4; i++) sum += random_between(-size, size);
@@ -389,6 +405,7 @@ module stg_mlse_tb;
 
   // Next PAM4 symbol, with long runs of an outer level now and then
   function automatic int next_symbol();
+    /*verilator no_inline_task*/
     if (run_left > 0) begin
       run_left--;
       return run_level;
@@ -401,6 +418,7 @@ module stg_mlse_tb;
   endfunction
 
   function automatic void make_block(input stim_e kind, input set_t set, output int y[]);
+    /*verilator no_inline_task*/
     y = new[LANES];
     for (int lane = 0; lane < LANES; lane++) begin
       int sym;
@@ -425,6 +443,7 @@ module stg_mlse_tb;
   endfunction
 
   function automatic void stim_cycle(stim_e kind, int invalid_percent, bit tag);
+    /*verilator no_inline_task*/
     int y[];
     bit valid;
     make_block(kind, plan_set[tag], y);
@@ -433,6 +452,7 @@ module stg_mlse_tb;
   endfunction
 
   function automatic void drain(bit tag);
+    /*verilator no_inline_task*/
     int y[];
     y = new[LANES];
     repeat (LATENCY + 3) begin
@@ -451,6 +471,7 @@ module stg_mlse_tb;
   } sets_e;
 
   function automatic set_t traffic_set(sets_e kind);
+    /*verilator no_inline_task*/
     case (kind)
       SETS_RANDOM: return random_set();
       SETS_CHANNEL: return channel_set(0, 127);
@@ -462,6 +483,7 @@ module stg_mlse_tb;
   // Traffic with a flip every few blocks; the idle set is rewritten when it has drained
   function automatic void run_traffic(stim_e kind, int blocks, int invalid_percent,
                                       sets_e kind_of_set);
+    /*verilator no_inline_task*/
     bit tag;
     tag = 1'b0;
     write_set(1'b0, traffic_set(kind_of_set));
@@ -478,6 +500,7 @@ module stg_mlse_tb;
 
   // Saturated metrics and the largest path metrics
   function automatic void test_long_run();
+    /*verilator no_inline_task*/
     set_t set;
     int y[];
     y = new[LANES];
@@ -506,6 +529,7 @@ module stg_mlse_tb;
 
   // The tie pattern at every lane, every other block, so it meets every sub-block and block edge
   function automatic void test_tie_pairs();
+    /*verilator no_inline_task*/
     int y[];
     write_set(1'b1, tie_set());
     y = new[LANES];
@@ -536,6 +560,7 @@ module stg_mlse_tb;
 
   // Tags alternate every block, so warm-up and lookahead come from blocks of the other set
   function automatic void test_alternate();
+    /*verilator no_inline_task*/
     for (int round = 0; round < 6; round++) begin
       drain(1'b1);
       write_set(1'b0, channel_set(-128, 127));
@@ -548,6 +573,7 @@ module stg_mlse_tb;
 
   // Reliability thresholds at both ends of their range
   function automatic void test_thresholds();
+    /*verilator no_inline_task*/
     set_t set;
     for (int round = 0; round < 8; round++) begin
       set = channel_set(0, 127);
@@ -563,6 +589,7 @@ module stg_mlse_tb;
 
   // A valid block on the first edge after every reset, with valid blocks held in reset
   function automatic void test_reset_valid();
+    /*verilator no_inline_task*/
     int y[];
     y = new[LANES];
     write_set(1'b1, channel_set(0, 127));
@@ -578,6 +605,7 @@ module stg_mlse_tb;
 
   // Single and repeated reset cycles in the middle of traffic
   function automatic void test_reset();
+    /*verilator no_inline_task*/
     bit tag;
     int y[];
     y   = new[LANES];

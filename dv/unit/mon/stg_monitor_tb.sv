@@ -280,6 +280,7 @@ module stg_monitor_tb;
   int slc_error[];
 
   task automatic step();
+    /*verilator no_inline_task*/
     int y_sorted[];
     bit slc_valid;
     int slc_y[];
@@ -354,6 +355,7 @@ module stg_monitor_tb;
 
   // OUTPUT CHECKS
   task automatic check_outputs();
+    /*verilator no_inline_task*/
     if (expect_sync.exists(cycle)) begin
       prbs_checks++;
       if (prbs_sync !== expect_sync[cycle])
@@ -385,6 +387,7 @@ module stg_monitor_tb;
 
   // STIMULUS HELPERS
   task automatic set_idle();
+    /*verilator no_inline_task*/
     ffe_valid  = 0;
     bits_valid = 0;
     foreach (ffe_y[lane]) ffe_y[lane] = 0;
@@ -403,10 +406,12 @@ module stg_monitor_tb;
 
   // The next step drives the configuration
   task automatic apply_ctrl();
+    /*verilator no_inline_task*/
   endtask
 
   // Read a bin through the request port and return the count and the cycle of the answer
   task automatic hist_read(int bin, output int count, output int answered, output int requested);
+    /*verilator no_inline_task*/
     read_now = 1;
     read_bin_now = bin;
     requested = cycle + 1;
@@ -419,6 +424,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic hist_run();
+    /*verilator no_inline_task*/
     run_now = 1;
     set_idle();
     step();
@@ -429,6 +435,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic hist_stop();
+    /*verilator no_inline_task*/
     stop_now = 1;
     hist_counting = 0;
     set_idle();
@@ -437,6 +444,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic hist_compare_all();
+    /*verilator no_inline_task*/
     int count;
     int answered;
     int requested;
@@ -452,6 +460,7 @@ module stg_monitor_tb;
 
   // TESTS
   task automatic test_prbs(int poly);
+    /*verilator no_inline_task*/
     int injected;
     int flips[$];
     ctrl.prbs_poly = 2'(poly);
@@ -485,6 +494,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic test_prbs_loss();
+    /*verilator no_inline_task*/
     int flips[$];
     int lost_at;
     int relocked_at;
@@ -524,6 +534,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic test_hist_back_to_back();
+    /*verilator no_inline_task*/
     hist_run();
     for (int n = 0; n < 3000; n++) begin
       ffe_valid = (n % 97) != 50;
@@ -545,6 +556,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic test_hist_reads();
+    /*verilator no_inline_task*/
     int count;
     int answered;
     int requested;
@@ -597,6 +609,7 @@ module stg_monitor_tb;
   endfunction
 
   task automatic test_hist_saturate();
+    /*verilator no_inline_task*/
     hist_run();
     hist_full_seen = 0;
     hist_full_expected = 0;
@@ -611,6 +624,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic test_hist_mode1();
+    /*verilator no_inline_task*/
     ctrl.hist_mode = 1;
     apply_ctrl();
     hist_run();
@@ -649,6 +663,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic test_snr(int window);
+    /*verilator no_inline_task*/
     ctrl.snr_window = 4'(window);
     apply_ctrl();
     for (int n = 0; n < (40 << window); n++) begin
@@ -662,6 +677,7 @@ module stg_monitor_tb;
   endtask
 
   task automatic test_snr_saturate();
+    /*verilator no_inline_task*/
     ctrl.snr_window = 4'd15;
     apply_ctrl();
     ffe_valid = 1;
