@@ -37,6 +37,7 @@ endfunction
 // Noiseless acquisition in the acquisition gear, the tracking gear, then the noise in TRACK with
 // the sink, the lock bit, the LOL event and the model's slip count watched on every cycle
 task automatic test_track_noise(variant_e variant, real ppm);
+  /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
   real                 noise = track_noise_rms();
   longint              lock_time;
@@ -145,6 +146,7 @@ endtask
 // DISPATCH
 
 task automatic run_track_noise_test(string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "cdr_noise_track_sr_p200": test_track_noise(VARIANT_SR, 200.0);
