@@ -452,48 +452,82 @@ package stg_ref_pkg;
     return (integrator + (longint'(1) <<< (FREQ_ACC_FRAC - 1))) >>> FREQ_ACC_FRAC;
   endfunction
 
-  // Eye state and the open-run classifier
+  localparam int unsigned EYE_HISTORY = CDR_EYE_BLOCKS - 1;  // closed counts kept besides block n
+
+  // Eye sum, eye state and the open-run classifier
   typedef struct packed {
+    logic [EYE_HISTORY-1:0][EYE_COUNT_W-1:0] counts;  // c of the last seven blocks, newest first
+    logic [EYE_SUM_W-1:0] count_sum;  // their sum
+    logic [2:0] fill;  // blocks taken in, saturating at seven
+    logic [CDR_EYE_LAG-1:0][PD_W-1:0] delay;  // pd_in of the last four blocks, newest first
     logic eye;
     logic pending;
     side_e exit_side;  // of the last open run
     logic signed [PD_W+1:0] entry_sum;
     logic [1:0] entry_count;
-    logic [1:0] length;  // of the current open run, up to CDR_SIDE_BLOCKS
-    logic [CDR_SIDE_BLOCKS-1:0][PD_W-1:0] tail;  // last pd_in of the run, newest first, signed
+    logic [CDR_SIDE_BLOCKS-1:0][PD_W-1:0] tail;  // pd_d of the run, newest first, 0 before it
+    side_e snapshot;  // exit side noted in the current open run
   } run_state_t;
 
-  // One block taken in; late and early are the slips judged on it, before masking
+  function automatic longint tail_sum(run_state_t state);
+    longint sum;
+    sum = 0;
+    for (int block = 0; block < CDR_SIDE_BLOCKS; block++) begin
+      sum += longint'($signed(state.tail[block]));
+    end
+    return sum;
+  endfunction
+
+  // One block n taken in, with its pd_in and closed count c. The classified block is n - 4.
+  // late and early are the slips judged on it, before masking.
   function automatic run_state_t run_step(input run_state_t state, input int pd_in,
                                           input int closed, input ctrl_grp_t ctrl,
                                           output bit late, output bit early);
     run_state_t next;
     bit eye;
     bit judge;
+    int window;
+    int delayed;
     side_e entry;
-    longint exit_sum;
     next  = state;
     late  = 1'b0;
     early = 1'b0;
     judge = 1'b0;
-    if (closed < int'(ctrl.eye_open)) eye = 1'b1;
-    else if (closed > int'(ctrl.eye_closed)) eye = 1'b0;
-    else eye = state.eye;
+
+    // Eye sum and delay
+    window = int'(state.count_sum) + closed;
+    delayed = int'($signed(state.delay[CDR_EYE_LAG-1]));
+    next.count_sum = EYE_SUM_W'(window - int'(state.counts[EYE_HISTORY-1]));
+    for (int block = EYE_HISTORY - 1; block > 0; block--) begin
+      next.counts[block] = state.counts[block-1];
+    end
+    next.counts[0] = EYE_COUNT_W'(closed);
+    for (int block = CDR_EYE_LAG - 1; block > 0; block--) next.delay[block] = state.delay[block-1];
+    next.delay[0] = PD_W'(pd_in);
+    if (int'(state.fill) < EYE_HISTORY) next.fill = state.fill + 1;
+
+    // Eye state, once the sum holds eight blocks
+    eye = state.eye;
+    if (int'(state.fill) == EYE_HISTORY) begin
+      if (window < int'(ctrl.eye_open)) eye = 1'b1;
+      else if (window > int'(ctrl.eye_closed)) eye = 1'b0;
+    end
     next.eye = eye;
 
     case ({
       state.eye, eye
     })
       2'b01: begin
-        next.entry_sum = pd_in;
+        next.entry_sum = delayed;
         next.entry_count = 2'd1;
         next.pending = state.exit_side != SIDE_NONE;
-        next.length = 2'd1;
-        next.tail[0] = PD_W'(pd_in);
+        next.tail = '0;
+        next.tail[0] = PD_W'(delayed);
+        next.snapshot = side_of(delayed);
       end
       2'b11: begin
         if (int'(state.entry_count) < CDR_SIDE_BLOCKS) begin
-          next.entry_sum = state.entry_sum + pd_in;
+          next.entry_sum   = state.entry_sum + delayed;
           next.entry_count = state.entry_count + 1;
           if (state.pending && int'(next.entry_count) == CDR_SIDE_BLOCKS) begin
             judge = 1'b1;
@@ -503,19 +537,15 @@ package stg_ref_pkg;
         for (int block = CDR_SIDE_BLOCKS - 1; block > 0; block--) begin
           next.tail[block] = state.tail[block-1];
         end
-        next.tail[0] = PD_W'(pd_in);
-        if (int'(state.length) < CDR_SIDE_BLOCKS) next.length = state.length + 1;
+        next.tail[0] = PD_W'(delayed);
+        if (window < int'(ctrl.eye_open)) next.snapshot = side_of(tail_sum(next));
       end
       2'b10: begin
         if (state.pending) begin
           judge = 1'b1;
           next.pending = 1'b0;
         end
-        exit_sum = 0;
-        for (int block = 0; block < int'(state.length); block++) begin
-          exit_sum += longint'($signed(state.tail[block]));
-        end
-        next.exit_side = side_of(exit_sum);
+        next.exit_side = state.snapshot;
       end
       default: ;
     endcase

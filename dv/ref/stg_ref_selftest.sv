@@ -441,65 +441,167 @@ module stg_ref_selftest;
     expect_equal("manual step down", next.theta, {7'd8, 16'h0});
   endtask
 
-  // Open run, closed run, open run; returns the slips judged on the blocks of the last open run
-  task automatic run_pattern(input int first_run[$], input int second_run[$], output bit late,
-                             output bit early);
-    run_state_t state;
-    ctrl_grp_t  ctrl;
-    bit         block_late;
-    bit         block_early;
-    ctrl  = ctrl_default(VARIANT_LR);
+  // Blocks taken in from reset with closed counts c[n]. pd_d[n] is the pd_in of the block that
+  // block n classifies, so it is fed four blocks earlier. slips[n] is {late, early} of block n.
+  task automatic run_blocks(input ctrl_grp_t ctrl, input int closed[$], input int classified[$],
+                            output run_state_t state, output bit [1:0] slips[$]);
+    bit late;
+    bit early;
     state = '0;
-    foreach (first_run[i]) state = run_step(state, first_run[i], 0, ctrl, block_late, block_early);
-    state = run_step(state, 0, 10, ctrl, block_late, block_early);
-    state = run_step(state, 0, 3, ctrl, block_late, block_early);
-    late  = 1'b0;
-    early = 1'b0;
-    foreach (second_run[i]) begin
-      state = run_step(state, second_run[i], 0, ctrl, block_late, block_early);
-      late |= block_late;
-      early |= block_early;
+    slips.delete();
+    foreach (closed[n]) begin
+      int pd_in;
+      pd_in = (n + CDR_EYE_LAG < classified.size()) ? classified[n+CDR_EYE_LAG] : 0;
+      state = run_step(state, pd_in, closed[n], ctrl, late, early);
+      slips.push_back({late, early});
     end
-    state = run_step(state, 0, 7, ctrl, block_late, block_early);
-    late |= block_late;
-    early |= block_early;
+  endtask
+
+  // Blocks with slips, as the block number and L or E, in block order
+  function automatic string slip_list(bit [1:0] slips[$]);
+    string text;
+    text = "";
+    foreach (slips[n]) begin
+      if (slips[n] != 2'b00) text = {text, $sformatf(" %0d%s", n, slips[n][1] ? "L" : "E")};
+    end
+    return text;
+  endfunction
+
+  function automatic void expect_slips(string what, bit [1:0] slips[$], string expected);
+    checks++;
+    if (slip_list(slips) != expected)
+      failures.push_back($sformatf("%s: slips%s, expected%s", what, slip_list(slips), expected));
+  endfunction
+
+  // Open run, a closed burst, open run. Eight blocks of c = noise open the eye on block 7, and
+  // the burst of length blocks with c = 16 starts at block 12. pd_d is first_pd up to the end of
+  // the burst and second_pd from there on.
+  task automatic burst_pattern(input ctrl_grp_t ctrl, input int length, input int first_pd,
+                               input int second_pd, input int noise, output run_state_t state,
+                               output bit [1:0] slips[$]);
+    int closed[$];
+    int classified[$];
+    for (int n = 0; n < 12 + length + 16; n++) begin
+      closed.push_back((n >= 12 && n < 12 + length) ? 16 : noise);
+      classified.push_back((n < 7) ? 0 : (n < 12 + length) ? first_pd : second_pd);
+    end
+    run_blocks(ctrl, closed, classified, state, slips);
   endtask
 
   task automatic test_run_hand();
-    run_state_t state;
-    ctrl_grp_t  ctrl;
-    bit         late;
-    bit         early;
+    run_state_t       state;
+    ctrl_grp_t        ctrl;
+    ctrl_grp_t        narrow;
+    bit               late;
+    bit               early;
+    int               closed    [$];
+    int               classified[$];
+    bit         [1:0] slips     [$];
     ctrl = ctrl_default(VARIANT_LR);
 
-    // Eye state with eye_open 1 and eye_closed 6
-    state = '0;
-    state = run_step(state, 0, 0, ctrl, late, early);
-    expect_equal("c 0 opens the eye", state.eye, 1);
-    state = run_step(state, 0, 6, ctrl, late, early);
-    expect_equal("c 6 holds an open eye", state.eye, 1);
-    state = run_step(state, 0, 7, ctrl, late, early);
-    expect_equal("c 7 closes the eye", state.eye, 0);
-    state = run_step(state, 0, 1, ctrl, late, early);
-    expect_equal("c 1 holds a closed eye", state.eye, 0);
+    // Reset values per variant
+    expect_equal("LR eye_thr", ctrl.eye_thr, 12);
+    expect_equal("LR eye_open", ctrl.eye_open, 32);
+    expect_equal("LR eye_closed", ctrl.eye_closed, 56);
+    expect_equal("SR eye_thr", ctrl_default(VARIANT_SR).eye_thr, 16);
+    expect_equal("SR eye_open", ctrl_default(VARIANT_SR).eye_open, 32);
+    expect_equal("SR eye_closed", ctrl_default(VARIANT_SR).eye_closed, 48);
+    expect_equal("lock_eye_thr", ctrl.lock_eye_thr, 88);
 
-    // Sides from the last two blocks before and the first two after
-    run_pattern('{5, -10, -20}, '{5, -1, 9}, late, early);
-    expect_equal("late then early is a late slip", {late, early}, 2'b10);
-    run_pattern('{-30, 10, 15}, '{-7}, late, early);
-    expect_equal("early then late, one-block run", {late, early}, 2'b01);
-    run_pattern('{-10, -20}, '{-5, -6}, late, early);
-    expect_equal("same side is an excursion", {late, early}, 2'b00);
-    run_pattern('{-10, -20}, '{5, -5}, late, early);
-    expect_equal("no entry side is an excursion", {late, early}, 2'b00);
+    // Fill count: seven blocks of c = 0 leave E closed, the eighth opens it
+    state = '0;
+    for (int n = 0; n < 7; n++) begin
+      state = run_step(state, 0, 0, ctrl, late, early);
+      expect_equal($sformatf("E held on block %0d", n), state.eye, 0);
+    end
+    expect_equal("fill after seven blocks", state.fill, 7);
+    state = run_step(state, 0, 0, ctrl, late, early);
+    expect_equal("block 7 opens the eye", state.eye, 1);
+    expect_equal("fill saturates", state.fill, 7);
+
+    // Hysteresis on W, with eye_open 32 and eye_closed 56
+    closed = '{0, 0, 0, 0, 0, 0, 0, 0, 16, 16, 16, 8, 1, 0, 0, 0, 0, 0};
+    classified = '{};
+    for (int n = 0; n < closed.size(); n++) classified.push_back(0);
+    state = '0;
+    foreach (closed[n]) begin
+      state = run_step(state, 0, closed[n], ctrl, late, early);
+      case (n)
+        8: expect_equal("W 16 open", state.eye, 1);
+        9: expect_equal("W 32 holds open", state.eye, 1);
+        11: expect_equal("W 56 holds open", state.eye, 1);
+        12: expect_equal("W 57 closes", state.eye, 0);
+        15: expect_equal("W 57 stays closed", state.eye, 0);
+        16: expect_equal("W 41 holds closed", state.eye, 0);
+        17: expect_equal("W 25 opens", state.eye, 1);
+        default: ;
+      endcase
+    end
+    expect_equal("stored sum of blocks 11 to 17", state.count_sum, 9);
+
+    // Centred window: the block that opens the eye classifies the block four before it
+    closed = '{0, 0, 0, 0, 0, 0, 0, 0};
+    state = '0;
+    foreach (closed[n]) begin
+      state = run_step(state, (n == 3) ? 77 : (n == 4) ? -5 : 0, 0, ctrl, late, early);
+    end
+    expect_equal("entry sum from block 3", state.entry_sum, 77);
+    expect_equal("snapshot of the opening block", state.snapshot, SIDE_EARLY);
+    state = run_step(state, 0, 0, ctrl, late, early);
+    expect_equal("entry sum of blocks 3 and 4", state.entry_sum, 72);
+
+    // A burst of four closed blocks closes the eye from block 15 to block 21 (classified blocks
+    // 11 to 17), and the open run after it has its entry side on block 23
+    burst_pattern(ctrl, 4, -10, 10, 0, state, slips);
+    expect_slips("four closed blocks, late then early", slips, " 23L");
+    burst_pattern(ctrl, 4, 10, -10, 0, state, slips);
+    expect_slips("four closed blocks, early then late", slips, " 23E");
+    burst_pattern(ctrl, 4, 10, 10, 0, state, slips);
+    expect_slips("four closed blocks, same side", slips, "");
+
+    // Two closed blocks leave W at 32 and the eye open in LR, also over a W of 12 from noise
+    burst_pattern(ctrl, 2, -10, 10, 0, state, slips);
+    expect_slips("two closed blocks in LR", slips, "");
+    burst_pattern(ctrl, 2, -10, 10, 2, state, slips);
+    expect_slips("two closed blocks over c = 2 in LR", slips, "");
+    burst_pattern(ctrl, 3, -10, 10, 2, state, slips);
+    expect_slips("three closed blocks over c = 2 in LR", slips, " 22L");
+    burst_pattern(ctrl_default(VARIANT_SR), 2, -10, 10, 2, state, slips);
+    expect_slips("two closed blocks over c = 2 in SR", slips, "");
+    burst_pattern(ctrl_default(VARIANT_SR), 3, -10, 10, 2, state, slips);
+    expect_slips("three closed blocks over c = 2 in SR", slips, " 22L");
+
+    // A closed run longer than the window: twelve closed blocks
+    burst_pattern(ctrl, 12, -10, 10, 0, state, slips);
+    expect_slips("twelve closed blocks", slips, " 31L");
+
+    // Exit side where W last rose past eye_open: the run is late while W < 32 (classified blocks
+    // 7 to 10) and early after it (11 and 12); a side taken at the end of the run would call
+    // the slip an excursion, and the other way round
+    closed = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 16, 16, 16, 16, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    classified = '{0, 0, 0, 0, 0, 0, 0, -50, -50, -50, -50, 100, 100, 0, 0, 0, 0, 0, 0, 0, 60, 60};
+    run_blocks(ctrl, closed, classified, state, slips);
+    expect_slips("exit side before W rose, late then early", slips, " 21L");
+    classified = '{0, 0, 0, 0, 0, 0, 0, 50, 50, 50, 50, -100, -100, 0, 0, 0, 0, 0, 0, 0, 60, 60};
+    run_blocks(ctrl, closed, classified, state, slips);
+    expect_slips("exit side before W rose, early then early", slips, "");
+    expect_equal("stored exit side", state.exit_side, SIDE_EARLY);
+
+    // An open run shorter than R (eye_closed 40): W is 30 on block 20 and 46 on block 21, so the
+    // closed run is judged on block 21 with the side of block 20 alone
+    narrow = ctrl;
+    narrow.eye_closed = 8'd40;
+    closed = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 16, 16, 16, 0, 0, 10, 10, 10, 0, 0, 0, 16, 0, 0, 0, 0};
+    classified = '{0, 0, 0, 0, 0, 0, 0, -50, -50, -50, -50, -50, -50, 0, 0, 0, 0, 0, 0, 0, 30};
+    run_blocks(narrow, closed, classified, state, slips);
+    expect_slips("one-block open run judged as it closes", slips, " 21L");
+    expect_equal("exit side of the one-block run", state.exit_side, SIDE_EARLY);
 
     // First open run since reset
-    state = '0;
-    state = run_step(state, 0, 10, ctrl, late, early);
-    state = run_step(state, 5, 0, ctrl, late, early);
-    state = run_step(state, 6, 0, ctrl, late, early);
-    expect_equal("first open run after reset", {late, early}, 2'b00);
+    burst_pattern(ctrl, 0, 0, 0, 0, state, slips);
+    expect_slips("first open run after reset", slips, "");
     expect_equal("nothing pending after reset", state.pending, 0);
+    expect_equal("no exit side yet", state.exit_side, SIDE_NONE);
   endtask
 
   task automatic test_lock_hand();
@@ -522,9 +624,11 @@ module stg_ref_selftest;
       expect_equal($sformatf("lock after good window %0d", count), state.lock, count == 1);
     end
 
-    // Mean closed count above lock_eye_thr: 16 * 16 >> 2 = 64 > 48
-    for (int block = 0; block < 4; block++) state = lock_accumulate(state, 0, 4, 1'b0, ctrl, window, done);
-    expect_equal("closed eye in 1/16 lane", window_closed(window, ctrl), 64);
+    // Mean closed count above lock_eye_thr: 16 * 24 >> 2 = 96 > 88
+    for (int block = 0; block < 4; block++) begin
+      state = lock_accumulate(state, 0, 6, 1'b0, ctrl, window, done);
+    end
+    expect_equal("closed eye in 1/16 lane", window_closed(window, ctrl), 96);
     state = lock_judge(state, window, 0, ctrl);
     expect_equal("closed eye drops lock", state.lock, 0);
 
@@ -574,11 +678,11 @@ module stg_ref_selftest;
     set = set_default(VARIANT_LR);
     set.ctrl.lock_window = 4'd2;
     window = '0;
-    window.closed_total = 24'd13;
-    expect_equal("closed 52 wants a ramp", escape_wanted(window, set), 1);
-    window.closed_total = 24'd12;
-    expect_equal("closed 48 does not", escape_wanted(window, set), 0);
-    window.closed_total = 24'd13;
+    window.closed_total = 24'd23;
+    expect_equal("closed 92 wants a ramp", escape_wanted(window, set), 1);
+    window.closed_total = 24'd22;
+    expect_equal("closed 88 does not", escape_wanted(window, set), 0);
+    window.closed_total = 24'd23;
     window.slips = 8'd1;
     expect_equal("no ramp after a slip", escape_wanted(window, set), 0);
     window.slips = 8'd0;
