@@ -7,6 +7,7 @@ localparam int INSERVICE_LONG_TRACK = 4096;  // t_track that covers a commit wai
 localparam int STEADY_CYCLES = 2000;
 localparam int POST_CYCLES = 1000;
 localparam int MIN_REFERENCE_ERRORS = 50;
+localparam int REFERENCE_LANES = 160;  // lane count the reference minimum is given for
 localparam int INSERVICE_BRINGUP_WAIT = 40000;
 localparam int REACQUIRE_LIMIT = 20000;
 localparam int TRACE_KEEP = 40000;
@@ -50,6 +51,13 @@ function automatic real inservice_noise();
   return (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
 endfunction
 
+// Closed-lane threshold, the reset value unless +eye_thr is given for a trial run
+function automatic int inservice_eye_thr();
+  int threshold;
+  if ($value$plusargs("eye_thr=%d", threshold)) return threshold;
+  return int'(ctrl_default(VARIANT).eye_thr);
+endfunction
+
 function automatic void step_sample();
   int delta;
   if ($isunknown(pi_code)) begin
@@ -70,6 +78,14 @@ function automatic void step_reset();
   step_min = PI_STEPS;
   step_max = -PI_STEPS;
   step_cycles = 0;
+endfunction
+
+// The minimum of 50 reference errors bounds the error rate from below, 50 in 2,000 cycles of
+// 160 lanes or 1.6e-4 per symbol, so that the noise is on at its operating level. A window of
+// fewer lanes holds proportionally fewer symbols at the same rate, so the minimum is scaled by
+// the lane count and rounded up; at 160 lanes it stays 50.
+function automatic longint reference_minimum();
+  return (longint'(MIN_REFERENCE_ERRORS) * LANES + REFERENCE_LANES - 1) / REFERENCE_LANES;
 endfunction
 
 // Error trace, flip edges and phase-code steps, sampled once per cycle
@@ -255,6 +271,9 @@ task automatic inservice_bringup(stg_taps_file taps, int coefficients[$]);
   write_shape(0, NT, taps.main);
   if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
   ctrl_write(CTRL_CDR, cdr_word(1'b1, taps.pi_code));
+  if (inservice_eye_thr() != int'(defaults.eye_thr))
+    ctrl_write(CTRL_EYE, {8'(defaults.lock_eye_thr), 8'(defaults.eye_closed),
+                          8'(defaults.eye_open), 8'(inservice_eye_thr())});
   ctrl_write(CTRL_SEQ0, timer_word(defaults.t_sigdet, INSERVICE_T_AGC));
   ctrl_write(CTRL_SEQ1, timer_word(defaults.t_acq, INSERVICE_T_FFE));
   commit_ok(groups(1, 1, VARIANT == VARIANT_LR, 0, 1), 0);
@@ -265,7 +284,7 @@ task automatic inservice_bringup(stg_taps_file taps, int coefficients[$]);
   irq_clear(32'h7f);
   flips = flips_seen;
   inservice_states.delete();
-  $display("bring-up: noise %0.2f codes rms, eye_thr %0d", inservice_noise(), defaults.eye_thr);
+  $display("bring-up: noise %0.2f codes rms, eye_thr %0d", inservice_noise(), inservice_eye_thr());
   start = cycle;
   command(CMD_START);
   took = -1;
@@ -613,7 +632,9 @@ task automatic test_inservice_order(variant_e variant);
   steady_errors(errors);
   $display("after both rounds: %0d errors in %0d cycles, %0d before", errors, STEADY_CYCLES,
            reference);
-  expect_that(reference >= MIN_REFERENCE_ERRORS, $sformatf("%0d reference errors", reference));
+  expect_that(reference >= reference_minimum(), $sformatf(
+              "%0d reference errors, at least %0d needed at %0d lanes", reference,
+              reference_minimum(), LANES));
   expect_that(errors <= 2 * reference, $sformatf(
               "%0d errors after the rounds, more than twice the %0d before", errors, reference));
 endtask
