@@ -479,7 +479,8 @@ package stg_ref_pkg;
   endfunction
 
   // One block n taken in, with its pd_in and closed count c. The classified block is n - 4.
-  // late and early are the slips judged on it, before masking.
+  // late and early are the slips judged on it, before masking. The seven stored counts keep the
+  // eye_thr of their own blocks, so a commit of eye_thr reaches W over the next eight blocks.
   function automatic run_state_t run_step(input run_state_t state, input int pd_in,
                                           input int closed, input ctrl_grp_t ctrl,
                                           output bit late, output bit early);
