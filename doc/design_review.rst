@@ -266,8 +266,8 @@ Review of the clock recovery revision
        TRACK, with the reference model agreeing on every cycle. ``f`` holding without the
        signal is checked by ``cdr_*_hold`` in the clock-recovery unit testbench; no test drops
        the signal during an escape ramp. ``sr32_seq_los_sr`` passes and agrees with the model on every cycle.
-       ``lr32_seq_los_lr`` agrees with the model but ends in FAIL after the loss in FFE (see the
-       known failures)
+       ``lr32_seq_los_lr`` agreed with the model but ended in FAIL after the loss in FFE under
+       the per-block eye rule, and passes with the eight-block eye sum (seeds 1 to 3)
    * - DR-17
      - low
      - An escape kick that runs across a gear flip adds up to one code per cycle to a
