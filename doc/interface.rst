@@ -533,7 +533,8 @@ A step floored to the LSB of ``f`` turns every sum below ``2^(ki - 16)`` into 0 
 which with ``ki`` = 25 left a static phase error of about 4 codes.
 
 ``r`` is the escape ramp (``esc_step << 12`` while a ramp applies to the block, else 0),
-and the slips are those classified on the same block (see `Eye runs and cycle slips`_).
+and the slips are those classified when the same block is taken in (see `Eye runs and
+cycle slips`_).
 For a block that the ramp applies to, the loop filter uses 0 in place of ``pd_in`` (so
 ``p = clamp(r)`` and ``i = 0``); the eye state, the run classifier and the lock window
 still use ``pd_in``. Otherwise the detector at a false zero pulls against the ramp, and at
@@ -556,20 +557,36 @@ Eye runs and cycle slips
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Away from the eye the detector's S-curve has stable false zeros and stays small over much
-of the UI, so slips are found from the eye instead. Each block taken in updates the eye
-state ``E`` (1 open, 0 closed, reset 0):
+of the UI, so slips are found from the eye instead. The eye is judged on the closed counts
+of ``CDR_EYE_BLOCKS`` = 8 blocks taken in, and the run classifier works on the block taken
+in ``CDR_EYE_LAG`` = 4 blocks earlier, so that the eight blocks lie around the block it
+classifies. Blocks are numbered in the order they are taken in, from 0 after the DSP
+reset. When block n is taken in:
 
-* ``E = 1`` if ``c < eye_open``;
-* otherwise ``E = 0`` if ``c > eye_closed``;
+* ``W`` is the sum of ``c`` over blocks n - 7 to n, 8 bits unsigned (0 to 128);
+* the classified block is n - 4, and ``pd_d`` is its ``pd_in``.
+
+The eye state ``E`` (1 open, 0 closed, reset 0) is updated on blocks 7 and later only:
+
+* ``E = 1`` if ``W < eye_open``;
+* otherwise ``E = 0`` if ``W > eye_closed``;
 * otherwise ``E`` holds.
 
-Blocks that are not taken in leave ``E`` and the run state unchanged. An open run is a
-sequence of blocks taken in with ``E = 1``, and a closed run one with ``E = 0``. With
-``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of ``pd_in`` is late when ``S <
-0``, early when ``S > 0`` and none when ``S = 0`` (the detector is negative when sampling
-late). The entry side of an open run is the side of the sum over its first R blocks, and
-its exit side the side of the sum over its last R blocks; a run shorter than R uses all
-its blocks for both.
+On blocks 0 to 6 ``E`` holds, so a partly filled sum never opens the eye. Blocks that are
+not taken in leave ``W``, ``E``, the fill count and the run state unchanged and do not
+enter the sum or the delay. A single block of 16 lanes cannot tell a noisy eye from a
+closed one (see `Measured eye and detector under noise`_), so the sum is taken over 128
+lane decisions.
+
+An open run is a sequence of classified blocks with ``E = 1`` after them, and a closed run
+one with ``E = 0``. With ``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of
+``pd_d`` is late when ``S < 0``, early when ``S > 0`` and none when ``S = 0`` (the detector
+is negative when sampling late). The entry side of an open run is the side of the sum over
+its first R blocks, or over all its blocks if it is shorter. Its exit side is taken where
+``W`` last rose past ``eye_open`` within the run: it is the side of the sum over the last
+min(R, k) blocks of the run up to and including its last block with ``W < eye_open``, where
+k is the number of blocks of the run up to that block. Every open run has such a block,
+since it opens on one.
 
 A closed run is judged once the open run after it has its entry side, that is on its
 R-th block, or on its last block if it is shorter:
@@ -584,9 +601,12 @@ Because a closed run is judged rather than an open one, a single slip out of loc
 even though the open run before it began at acquisition. With the default ``lol_slips`` of
 1, one slip ends lock.
 
-The state is a pending flag, the exit side of the last open run (reset none), the entry
-sum and count of the current open run and the ``pd_in`` of its previous block. On a block
-taken in, with ``E`` before and after the block:
+The state is the last seven closed counts and their sum, a fill count of the blocks taken
+in (saturating at 7), the ``pd_in`` of the last ``CDR_EYE_LAG`` blocks, ``E``, a pending
+flag, the exit side of the last open run (reset none), the entry sum and count of the
+current open run, the ``pd_d`` of its last R blocks and the exit side noted in it (the
+snapshot, reset none). All of it resets to 0. On a block taken in, with ``E`` before and
+after the block:
 
 .. list-table:: Run classifier per block taken in
    :header-rows: 1
@@ -594,28 +614,45 @@ taken in, with ``E`` before and after the block:
    * - ``E`` before, after
      - action
    * - 0, 1
-     - a new open run: entry sum = ``pd_in``, count = 1, pending = (stored exit side is
-       not none)
+     - a new open run: entry sum = ``pd_d``, count = 1, pending = (stored exit side is
+       not none); the last R blocks hold ``pd_d`` alone; snapshot = side of ``pd_d``
    * - 1, 1
-     - if count < R: add ``pd_in`` to the entry sum and count it; if pending and the count
-       reaches R, judge with the stored exit side and the entry side, and clear pending
+     - if count < R: add ``pd_d`` to the entry sum and count it; if pending and the count
+       reaches R, judge with the stored exit side and the entry side, and clear pending;
+       shift ``pd_d`` into the last R blocks; if ``W < eye_open``, snapshot = side of the
+       sum of the last R blocks (those of this run only)
    * - 1, 0
-     - the open run ended with the previous block: if pending, judge with the entry sum so
-       far and clear pending; store the exit side of the sum of ``pd_in`` of the run's last
-       min(R, length) blocks
+     - the open run ended with the previous classified block: if pending, judge with the
+       entry sum so far and clear pending; stored exit side = snapshot
    * - 0, 0
      - nothing
+
+The ``W`` and ``eye_open`` of the snapshot are those of block n. Every field is read from
+the set of block n, so a commit, a gear shift or a flip into or out of manual mode changes
+``eye_open`` and ``eye_closed`` from the first block with the new tag, and leaves ``W``,
+``E`` and the run state as they are. A closed run that spans a flip is judged by the rule
+above with the fields of the judging block. An escape ramp, manual mode and the aid's gear
+do not change the classifier; they only decide whether a classified slip is masked or acts
+(see below). While ``cdr_hold`` is 1 (the sequencer's wait for a signal after a loss of
+signal included) no block is taken in, so the classifier holds, and it continues from the
+same state with the first block taken in afterwards. Only the DSP reset clears it.
+
+At the eye centre and symbol error rates up to 3e-3, a burst of fully closed blocks
+(``c`` = 16) of up to 2 blocks in LR and 1 block in SR leaves ``E`` open. A longer burst
+closes it, and the closed run is then judged like any other, which counts a slip about
+half the time.
 
 The acquisition preset's ``faid_step`` of 255 steps ``f`` by about a quarter code per
 cycle per slip, so from 300 ppm at 160 lanes (6.144 codes per cycle) about 25 slips bring
 ``f`` into the loop's own pull-in range.
 
-A slip is counted, drives the aid and appears on the ``slip_late`` or ``slip_early``
-output one cycle after its block is at the loop filter input, unless it is masked. Slips
-are masked while an escape ramp is on and for ``CDR_ESCAPE_DELAY`` = 32 cycles after it
-ends; a masked slip has no effect. Slips are counted in both gears and in manual mode; the
-aid acts only when ``faid_en`` of the block's set is 1 (acquisition gear) and not in manual
-mode.
+A slip is classified when block n is taken in, four blocks taken in after the block it
+was found on. It is counted, drives the aid and appears on the ``slip_late`` or
+``slip_early`` output one cycle after block n is at the loop filter input, unless it is
+masked. Slips are masked while an escape ramp is on and for ``CDR_ESCAPE_DELAY`` = 32
+cycles after it ends; a masked slip has no effect. Slips are counted in both gears and in
+manual mode; the aid acts only when ``faid_en`` of block n's set is 1 (acquisition gear)
+and not in manual mode.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -623,7 +660,9 @@ Lock detector
 A lock window is ``2^lock_window`` blocks taken in, counted by its own counter that
 advances with each block taken in at the loop filter input and resets to 0. Over a window
 the detector accumulates ``P`` = sum of ``pd_in`` and ``C`` = sum of ``c``, counts the
-slips (saturating at 255) and notes ``f`` at the start. The window ends on the block at
+slips classified when its blocks are taken in (saturating at 255) and notes ``f`` at the
+start. A slip found on one of the last four blocks of a window is therefore counted in the
+next window. The window ends on the block at
 which the count reaches at least ``2^lock_window - 1``, using that block's set, and is
 judged on the next cycle with:
 
@@ -706,7 +745,7 @@ apply to was captured on edge n + 3.
 Measured S-curve and eye
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The defaults of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` come from a
+The S-curve and the eye without noise come from a
 sweep of the phase code over all 128 codes in the clock-recovery unit testbench, with the
 channel of the pulse tables, at 32 lanes, zero ppm and no noise, 200 blocks per code. The
 slicer had the preset taps of the test cases (LR with the MLSE off). ``c`` is the mean over
@@ -736,12 +775,201 @@ the table and checks nothing, so it is not in the test list.
      - 31.6 (0.9), 120.1 (7.8)
      - 13.8, 119.9
      - none
+   * - SR at 9 dB, preset taps, -1.75 dB
+     - 39.2 eye (1.0), 124.5 (9.6)
+     - 13.1, 112.2
+     - none
+   * - SR at 15 dB, preset taps, +1.5 dB
+     - 69.4 eye (2.3), 9.5 (9.6), 109.4 (9.8)
+     - 25.1, 101.6, 124.9
+     - none
+   * - LR at 24 dB, preset taps, -1.0 dB
+     - 50.7 eye (1.3)
+     - 19.5
+     - none
+   * - LR at 32 dB, preset taps, +1.5 dB
+     - 55.3 eye (1.6)
+     - 29.0
+     - none
 
-With the preset taps, the eye is open at ``c`` = 0 over about 20 codes around the eye
-centre, and the false zeros read a mean ``c`` of 7 to 10, so ``eye_open`` = 1 (open at
-``c`` = 0) and ``eye_closed`` = 6 separate them with margin for noise. ``lock_eye_thr`` = 48
-(3 lanes on average) sits between. With only the main tap the eye does not open, so
-acquisition needs the preset taps.
+With the preset taps and no noise, the eye is open at ``c`` = 0 over about 20 codes
+around the eye centre and the false zeros read a mean ``c`` of 7 to 10. Over codes 0 to 10 the mean ``c``
+is at least 7.1 in LR and 8.8 in SR. With only the main
+tap the eye does not open, so acquisition needs the preset taps.
+
+The last four rows keep the preset taps of the nominal channels (28 dB in LR, 12 dB in SR)
+on channels of the same profile and CTLE with less and more loss
+(``dv/tests/cases/pulse_lr_24db.txt`` and so on). Each channel is scaled with the
+testbench's ``+channel_gain_db`` so that the mean ``|x_t|`` at the eye equals that of the
+nominal channel, as the AGC would leave it, in whole VGA steps; the gain is given in the
+row. The residual ISI of the preset puts ``|e|`` above 12 on a few lanes of most blocks at
+every code, so the eye never reads ``c`` = 0 over a sweep step, although the mean ``c`` at
+the eye zero (1.0 to 2.3) stays well below that of the false zeros. The eye zero moves by
+up to 22.5 codes (SR at 9 dB), and in LR the false zeros near code 0 disappear. Without the gain, the 32 dB LR
+channel has no zero at all.
+
+These acquisitions ran with the per-block eye state of the earlier classifier (``E`` from
+one block, ``eye_open`` 1, ``eye_closed`` 6, ``lock_eye_thr`` 48). At ``eye_thr`` = 12
+these channels did not acquire. The eye flickered between open and closed at the eye
+itself, the run classifier counted slips that did not happen, and the frequency aid drove
+``f`` away. The table gives ``acquire_0ppm`` of the clock-recovery unit testbench at 32
+lanes and no noise (8 start codes, 3,000 error-free cycles after lock) with ``+pulse``,
+``+channel_gain_db``, ``+eye_centre`` at the eye zero of the sweep and ``+eye_thr``. A
+count is the number of start codes that lock within 8,192 cycles.
+
+.. list-table:: Acquisition from 8 start codes at 0 ppm with the preset taps
+   :header-rows: 1
+
+   * - channel
+     - ``eye_thr`` 12
+     - 16
+     - 20
+   * - SR at 9 dB
+     - 4, none of which held for 3,000 cycles
+     - 8, pass (worst 3,054)
+     - 8, pass (worst 4,059)
+   * - SR at 12 dB (nominal)
+     - 8, pass (worst 3,054)
+     - 8, pass (worst 3,054)
+     - 8, pass (worst 4,078)
+   * - SR at 15 dB
+     - 1, 16 codes from the eye, with 12,330 symbol errors after it
+     - 8, pass (worst 3,054)
+     - 8, pass (worst 4,059)
+   * - LR at 24 dB
+     - 2, with about 9,440 symbol errors after each
+     - 8 (worst 7,151); from 4 codes one early slip is counted about 2,000 cycles after
+       lock, ends it and comes with 20 symbol errors
+     - 8, pass (worst 5,103)
+   * - LR at 28 dB (nominal)
+     - 8, pass (worst 4,079)
+     - 8, pass (worst 4,079)
+     - 8, pass (worst 6,108)
+   * - LR at 32 dB
+     - 0 (3 after 13,244 to 13,295 cycles)
+     - 8 (worst 4,079), 19 to 24 symbol errors in the 95,904 symbols after each lock
+     - 6 of 8; from code 0 lock on a false zero 50 codes from the eye, from code 112 after
+       10,204 cycles
+
+Measured eye and detector under noise
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset values of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` (12,
+32, 56 and 88 in LR, 16, 32, 48 and 88 in SR) come from the clock-recovery unit testbench
+at 32 lanes (``+TEST=slip_stats`` with ``+block_trace``), locked at the eye centre in the
+tracking gear at 0 ppm, with white noise at the ADC input. Each run traced 30,000 blocks at
+the loop filter input (20,000 in SR at 4.0 codes rms). ``W`` is the eight-block sum of the
+rule above, computed from the traced ``c``. The per-block classifier of the earlier rule
+(``E`` from one block, ``eye_open`` 1, ``eye_closed`` 6) was replayed from the same traces
+and gave exactly the slips that the RTL counted.
+
+.. list-table:: Eye and detector at the eye centre under noise, 32 lanes, ``eye_thr`` 12
+   :header-rows: 1
+
+   * - variant, noise (codes rms)
+     - slicer symbol error rate
+     - mean ``c``, share of blocks with ``c`` > 6
+     - ``pd_sum`` mean, standard deviation, largest magnitude
+     - closed blocks and closed runs with one-block ``E``
+     - ``W`` mean, standard deviation, largest
+   * - LR, 3.0
+     - 1.0e-3
+     - 1.27, 4.7e-4
+     - 0.1, 128, 532
+     - 56 in 14 runs of 1 to 12 blocks
+     - 10.2, 3.2, 24
+   * - LR, 3.35
+     - 3.2e-3
+     - 1.87, 2.4e-3
+     - 0.1, 142, 636
+     - 533 in 73 runs of up to 53 blocks
+     - 14.9, 3.8, 33
+   * - SR, 3.6
+     - 9.0e-4
+     - 3.20, 2.9e-2
+     - 0.0, 173, 728
+     - 14,668 in 463 runs of up to 261 blocks
+     - 25.6, 4.6, 44
+   * - SR, 4.0
+     - 2.6e-3
+     - 3.98, 8.2e-2
+     - -0.3, 192, 782
+     - 17,613 of 20,000 in 215 runs of up to 414 blocks
+     - 31.8, 5.0, 52
+
+With a one-block ``E`` the closed runs are long because ``E`` reopens only on a block with
+``c`` = 0 (27 percent of blocks in LR at 1.0e-3, 3 percent in SR). The 2-block side sums are
+Gaussian to 4 standard deviations (180, 201, 246 and 272), the sums of successive blocks
+are uncorrelated (below 0.02), and in the first three runs the replay judged 14, 73 and 461
+closed runs, of which 8, 30 and 223 were counted as slips. A dead band on the side sums
+does not separate them, because the forced slips of the same runs had side sums as small as
+98, within the noise. At ``eye_thr`` 16 the SR ``W`` had a mean, standard deviation and
+largest value of 11.6, 3.4 and 27 at 3.6 codes rms and 16.2, 3.8 and 32 at 4.0.
+
+``W`` follows the binomial law of 128 lane decisions (its standard deviations are those of
+the table within 3 percent). Taking the per-lane probability from the mean ``c``, a block
+closes the eye at the centre with the probabilities below. The SR rows use the SR reset
+values, with the mean ``c`` at ``eye_thr`` 16 measured in runs like those of the table
+(1.45 at 3.6 codes rms, 2.02 at 4.0).
+
+.. list-table:: Closing by noise at the eye centre with the reset values, one block every 3.012 ns
+   :header-rows: 1
+
+   * - variant, symbol error rate
+     - per block
+     - mean time between closings
+   * - LR, 1.0e-3
+     - 7e-29
+     - 4e19 s
+   * - LR, 3.2e-3
+     - 1e-20
+     - 2e11 s (7,000 years)
+   * - SR, 9.0e-4
+     - 4e-19
+     - 8e9 s (250 years)
+   * - SR, 2.6e-3
+     - 2e-13
+     - 1.4e4 s (4 hours)
+
+A closing at the centre is judged as a slip only when the two side sums have opposite
+signs, which for independent noise sums is half of them, so the mean time between false
+slips is twice the mean time between closings.
+
+No single set of values serves both variants. The SR eye under noise has 20 to 25 percent
+of its lanes beyond 12 codes, against 44 percent in the LR closed region without noise
+(mean ``c`` of 7.1 over codes 0 to 10), and at ``eye_thr`` 12 the SR closings came every
+10 s at 9.0e-4 and every 3 ms at 2.6e-3 with the LR values. At 16 the LR false zeros read
+only 4.6 lanes, below ``lock_eye_thr``.
+
+Without noise the LR false zeros read a mean ``c`` of 7.1 to 7.5, so there ``W`` has a mean
+of 57 to 60 and a standard deviation of about 5.6. ``eye_open`` is 32 in LR so that these
+dips do not open short runs on a false zero, which would be judged as slips about half the
+time and would end an escape ramp. By the binomial law ``W`` falls below 32 there with a
+probability of about 2e-6 per block, against about 1e-3 below 40.
+
+``eye_open`` is 32 in SR as well. The SR eye at 2.6e-3 has a mean ``W`` of 16, and at the
+edge of the eye ``c`` stays near 3 to 6 for several blocks, so with 24 ``W`` fell below
+``eye_open`` only when the classified block had already reached the eye centre. In a replay
+of the rule on the traced forced slips at 4.0 codes rms, the early slip was then judged as
+an excursion, while 28 to 40 found it. ``eye_open`` does not take part in closing the eye,
+so it does not change the rate of false slips.
+
+The classifier looks at blocks four blocks behind ``W`` because of fast passes through the
+eye. At 160 lanes and ±300 ppm the phase moves about 6.1 codes per cycle, crosses the UI
+in about 21 blocks and the open eye in about 3. A sum of the eight newest blocks lags the
+phase by up to seven blocks, so ``E`` opened after the phase had passed the eye centre,
+the first blocks of the open run read the far side of the eye, and the passes were judged
+as excursions. With the sum centred on the classified block, the entry side comes from
+the blocks where the eye opens. The exit side is taken where ``W`` last rose past
+``eye_open`` rather than at the end of the run, because ``W`` reaches ``eye_closed`` only
+several blocks later, when the classified block has left the eye, and a short run would
+otherwise give the same blocks for both sides.
+
+``lock_eye_thr`` = 88 (5.5 lanes on average) lies above the SR eye at 2.6e-3 (4.0 lanes at
+``eye_thr`` 12, 2.0 at 16) and below the LR false zeros without noise (7.1 lanes, 113) and
+the SR false zeros at ``eye_thr`` 16 (6.9 lanes, 110). These figures come from traced runs
+at the eye centre and the sweep, and the closing probabilities from the binomial law; the
+closed-loop figures are those of the clock-recovery unit tests.
 
 Adaptation
 ----------
@@ -1046,11 +1274,7 @@ with the following statistic.
 * The line carries PRBS31 at zero ppm with white noise at the ADC input, 3.5 codes rms in
   SR and 3.0 in LR, which gives a symbol error rate of about 7e-4 in SR and 4e-4 in LR
   with the MLSE on (about 110 and 65 errors per 1,000 cycles at 160 lanes), so that every
-  window holds enough errors to compare. ``eye_thr`` is raised to 24 (SR) and 16 (LR) for
-  this noise. At the default of 12 an open eye reads closed on a few percent of blocks, and
-  the run classifier then finds slips that did not happen (the SR loop slipped
-  continuously at 32 lanes, and at 14 one false slip in LR ended lock after a gear shift). In LR at 3.2 codes rms and ``eye_thr`` 18, a forced ramp of
-  3 UI did not end lock.
+  window holds enough errors to compare. The clock recovery runs with its reset values.
 * The reference window is the 2,000 cycles of output that end when COMMIT is written, and
   it must hold at least 50 errors.
 * The checked window is the 1,000 cycles of output that start with the first block of the
@@ -1294,8 +1518,8 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [0] cdr_manual, [14:8] manual_code, [19:16] ctle_code
      - 0, 0, 8
    * - 14
-     - [7:0] eye_thr, [12:8] eye_open, [20:16] eye_closed, [31:24] lock_eye_thr
-     - 12, 1, 6, 48
+     - [7:0] eye_thr, [15:8] eye_open, [23:16] eye_closed, [31:24] lock_eye_thr
+     - 12, 32, 56, 88 / 16, 32, 48, 88
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
      - 10, 1, 1, 128

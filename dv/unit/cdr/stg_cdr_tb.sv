@@ -272,13 +272,19 @@ module stg_cdr_tb;
   task automatic start_channel(real ppm, longint unsigned channel_seed);
     /*verilator no_inline_task*/
     string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
+    string pulse_path;
+    real   gain_db;
     tx = new(PATTERN_PRBS31, channel_seed, 1'b0);
     tx.set_fir(taps.tx_fir, taps.tx_main);
-    channel = new(tx, {cases_dir(), "/pulse_", variant, ".txt"}, channel_seed + 1);
+    if (!$value$plusargs("pulse=%s", pulse_path))
+      pulse_path = {cases_dir(), "/pulse_", variant, ".txt"};
+    channel = new(tx, pulse_path, channel_seed + 1);
     channel.ppm = ppm;
     channel.sj_amplitude = sj_ui;
     channel.sj_frequency = sj_per_symbol;
     void'($value$plusargs("noise_rms=%f", channel.noise_rms));
+    if ($value$plusargs("channel_gain_db=%f", gain_db))
+      channel.amplitude = 10.0 ** (gain_db / 20.0);
     pi = new(PI_LATENCY);
     adc = new(channel, pi, channel_seed + 2);
     sink = new(tx);
@@ -363,6 +369,8 @@ module stg_cdr_tb;
   localparam int EYE_TOLERANCE = 8;  // codes from the eye centre of the sweep
 
   function automatic int eye_centre();
+    int code;
+    if ($value$plusargs("eye_centre=%d", code)) return code;
     return (VARIANT == VARIANT_LR) ? 56 : 62;
   endfunction
 
@@ -783,12 +791,8 @@ module stg_cdr_tb;
     set_t   shifted;
     longint lock_time;
     real    noise = (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
-    int     threshold = (VARIANT == VARIANT_LR) ? 14 : 24;
     void'($value$plusargs("noise_rms=%f", noise));
-    void'($value$plusargs("eye_thr=%d", threshold));
-    acquisition.ctrl.eye_thr = 8'(threshold);
     tracking = tracking_trial();
-    tracking.ctrl.eye_thr = 8'(threshold);
     shifted = tracking;
     shifted.gear.kp = tracking.gear.kp - 1;
     shifted.gear.ki = tracking.gear.ki - 1;
@@ -802,10 +806,191 @@ module stg_cdr_tb;
     flip_to(tracking);
     wait_cycles(2 * LOCK_BLOCKS);
     sink.armed = 1'b1;
-    watch_windows($sformatf("track_gear: tracking gear, noise %0.2f, eye_thr %0d", noise, threshold
-                  ), 4, tracking.ctrl);
+    watch_windows($sformatf("track_gear: tracking gear, noise %0.2f", noise), 4, tracking.ctrl);
     flip_to(shifted);
     watch_windows("track_gear: second tracking gear", 8, shifted.ctrl);
+  endtask
+
+  // HOLD UNDER NOISE AND JITTER
+  localparam longint HOLD_CYCLES = 200000;
+
+  bit eye_stats = 1'b0;
+  longint stat_blocks = 0;
+  longint stat_closed = 0;
+  int stat_window_max = 0;
+
+  always @(posedge clk_dsp) begin
+    if (eye_stats && u_cdr.take) begin
+      stat_blocks++;
+      stat_closed += longint'(u_cdr.closed);
+      if (int'(u_cdr.u_freq.window) > stat_window_max) stat_window_max = int'(u_cdr.u_freq.window);
+    end
+  end
+
+  // Lock at the eye without noise, shift to tracking, then HOLD_CYCLES under 0.1 UI of
+  // sinusoidal jitter and the noise of +hold_noise. The slicer's symbol error rate must come
+  // within a factor of two of +hold_ser, so the run cannot pass at a milder operating point.
+  task automatic test_noise_hold(real ppm);
+    set_t   tracking = tracking_set();
+    longint lock_time;
+    real    noise = 0.0;
+    real    nominal = 0.0;
+    real    error_rate;
+    real    mean_closed;
+    longint late_before;
+    longint early_before;
+    longint sink_before;
+    longint errors_before;
+    longint symbols_before;
+    longint low_cycles = 0;
+    string  label = $sformatf("noise_hold: %0.0f ppm", ppm);
+    void'($value$plusargs("hold_noise=%f", noise));
+    void'($value$plusargs("hold_ser=%f", nominal));
+    expect_that(noise > 0.0 && nominal > 0.0, "noise_hold: +hold_noise and +hold_ser given");
+    sj_ui = 0.1;
+    data_at_flip = 1'b1;
+    start_loop(eye_centre(), ppm, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, $sformatf("%s: lock at the eye", label));
+    if (lock_time < 0) return;
+    flip_to(tracking);
+    wait_cycles(2 * LOCK_BLOCKS);
+    sink.armed = 1'b1;
+    wait_cycles(LOCK_BLOCKS);
+    expect_that(lock && sink.aligned, $sformatf("%s: locked and aligned before the noise", label));
+
+    channel.noise_rms = noise;
+    late_before = slips_late_seen;
+    early_before = slips_early_seen;
+    sink_before = sink.slips;
+    errors_before = sink.symbol_errors;
+    symbols_before = sink.symbols;
+    stat_blocks = 0;
+    stat_closed = 0;
+    stat_window_max = 0;
+    eye_stats = 1'b1;
+    for (longint i = 0; i < HOLD_CYCLES; i++) begin
+      wait_cycles(1);
+      if (!lock) low_cycles++;
+    end
+    eye_stats = 1'b0;
+
+    error_rate = real'(sink.symbol_errors - errors_before) /
+        real'((sink.symbols > symbols_before) ? sink.symbols - symbols_before : 1);
+    mean_closed = real'(stat_closed) / real'((stat_blocks > 0) ? stat_blocks : 1);
+    $display(
+        "%s, noise %0.2f, 0.1 UI SJ: symbol error rate %0.2e (%0d in %0d), mean c %0.2f, largest W %0d (eye_open %0d, eye_closed %0d), slips %0d late %0d early, lock low on %0d cycles, sink slips %0d",
+        label, noise, error_rate, sink.symbol_errors - errors_before,
+        sink.symbols - symbols_before, mean_closed, stat_window_max, tracking.ctrl.eye_open,
+        tracking.ctrl.eye_closed, slips_late_seen - late_before, slips_early_seen - early_before,
+        low_cycles, sink.slips - sink_before);
+    expect_that(
+        error_rate >= nominal / 2.0 && error_rate <= nominal * 2.0, $sformatf(
+        "%s: symbol error rate %0.2e within a factor of two of %0.1e", label, error_rate, nominal));
+    expect_that(stat_blocks >= HOLD_CYCLES - 16, $sformatf(
+                "%s: %0d blocks taken in", label, stat_blocks));
+    expect_that(slips_late_seen == late_before && slips_early_seen == early_before, $sformatf(
+                "%s: no slip classified", label));
+    expect_that(low_cycles == 0, $sformatf("%s: lock held on every cycle", label));
+    expect_that(sink.slips == sink_before && sink.aligned, $sformatf(
+                "%s: no symbol slip at the sink", label));
+  endtask
+
+  // BLOCK TRACE
+  // With +block_trace every block at the loop filter input prints one BLOCK line: cycle,
+  // taken in, tag, pd_in, c, E after the block, late and early slip, ramp applied, distance
+  // from the eye centre in codes, f, then c at each of TRACE_THRESHOLD. The closed counts
+  // are formed from the slicer errors and delayed to the detector's stage 3.
+  localparam int TRACE_THRESHOLDS = 6;
+  localparam int TRACE_THRESHOLD[TRACE_THRESHOLDS] = '{12, 14, 16, 20, 24, 32};
+  localparam int TRACE_DELAY = 2;  // slicer output to stage 3 of the detector
+
+  bit block_trace = 1'b0;
+  int trace_count[TRACE_DELAY][TRACE_THRESHOLDS];
+  longint trace_mismatches = 0;
+
+  // The variables of an always block are static, so each one is set before its use
+  always @(posedge clk_dsp) begin
+    int stage_3[TRACE_THRESHOLDS];
+    int at_eye_thr;
+    int count;
+    int magnitude;
+    string counts;
+    stage_3 = trace_count[TRACE_DELAY-1];
+    for (int d = TRACE_DELAY - 1; d > 0; d--) trace_count[d] = trace_count[d-1];
+    for (int t = 0; t < TRACE_THRESHOLDS; t++) begin
+      count = 0;
+      for (int k = 0; k < EYE_LANES; k++) begin
+        magnitude = int'(dec.err[k]);
+        if (magnitude < 0) magnitude = -magnitude;
+        if (magnitude > TRACE_THRESHOLD[t]) count++;
+      end
+      trace_count[0][t] = count;
+    end
+    if (block_trace && rst_dsp_n && u_cdr.sum_valid) begin
+      counts = "";
+      at_eye_thr = -1;
+      for (int t = 0; t < TRACE_THRESHOLDS; t++) begin
+        counts = {counts, $sformatf(" %0d", stage_3[t])};
+        if (TRACE_THRESHOLD[t] == int'(u_cdr.eye_thr)) at_eye_thr = stage_3[t];
+      end
+      if (at_eye_thr >= 0 && at_eye_thr != int'(u_cdr.closed)) trace_mismatches++;
+      $display("BLOCK %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d%s", cycle, u_cdr.take,
+               u_cdr.sum_tag, u_cdr.pd_in, u_cdr.closed, u_cdr.u_freq.eye_next, u_cdr.late,
+               u_cdr.early, u_cdr.ramp_apply, (pi != null) ? eye_distance() : 0, u_cdr.freq,
+               counts);
+    end
+  end
+
+  function automatic void mark(string label);
+    $display("MARK %0d %s symbols %0d errors %0d sink_slips %0d slips %0d late %0d early", cycle,
+             label, sink.symbols, sink.symbol_errors, sink.slips, slips_late_seen,
+             slips_early_seen);
+  endfunction
+
+  // Statistics of the eye state and the detector under noise while locked in the tracking
+  // gear, then real slips under the same noise: one UI of phase each way in 64 cycles, and
+  // frequency steps. Lock is acquired without noise; the run prints only, checking that the
+  // traced closed counts match the detector's.
+  task automatic test_slip_stats();
+    longint lock_time;
+    real noise = 0.0;
+    int blocks = 100000;
+    void'($value$plusargs("stat_noise=%f", noise));
+    void'($value$plusargs("stat_blocks=%d", blocks));
+    data_at_flip = 1'b1;
+    start_loop(eye_centre(), 0.0, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "slip_stats: lock at the eye");
+    if (lock_time < 0) return;
+    flip_to(tracking_set());
+    wait_cycles(3000);
+    channel.noise_rms = noise;
+    wait_cycles(2000);
+    sink.armed = 1'b1;
+    wait_cycles(1000);
+    block_trace = 1'b1;
+    mark("stats");
+    wait_cycles(blocks);
+    mark("fast_late");
+    phase_push  = 2;
+    push_cycles = 64;
+    wait_cycles(4000);
+    mark("fast_early");
+    phase_push  = -2;
+    push_cycles = 64;
+    wait_cycles(4000);
+    mark("step_p200");
+    channel.ppm = 200.0;
+    wait_cycles(16384);
+    mark("step_m100");
+    channel.ppm = -100.0;
+    wait_cycles(16384);
+    mark("end");
+    block_trace = 1'b0;
+    $display("slip_stats: %0d traced blocks disagree with the detector's closed count",
+             trace_mismatches);
+    expect_that(trace_mismatches == 0, "slip_stats: traced closed counts match the detector");
   endtask
 
   // AGC AND SIGNAL DETECT
@@ -952,6 +1137,10 @@ module stg_cdr_tb;
       "track_jitter_p200": test_track_jitter(200.0);
       "track_jitter_m200": test_track_jitter(-200.0);
       "track_gear": test_track_gear();
+      "noise_hold_0ppm": test_noise_hold(0.0);
+      "noise_hold_p200": test_noise_hold(200.0);
+      "noise_hold_m200": test_noise_hold(-200.0);
+      "slip_stats": test_slip_stats();
       "agc_up": check_agc(16);
       "agc_down": check_agc(-16);
       "sigdet": test_sigdet();
@@ -963,9 +1152,10 @@ module stg_cdr_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sweep";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
-    taps  = new({cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"});
-    set0  = set_default(VARIANT);
-    set1  = set0;
+    block_trace = $test$plusargs("block_trace");
+    taps = new({cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"});
+    set0 = set_default(VARIANT);
+    set1 = set0;
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_test(test_name);
