@@ -851,6 +851,12 @@ count is the number of start codes that lock within 8,192 cycles.
      - 6 of 8; from code 0 lock on a false zero 50 codes from the eye, from code 112 after
        10,204 cycles
 
+With the eight-block eye and the reset values (``eye_thr`` 12 in LR, 16 in SR) the same
+runs locked from every start code on all four channels, within 4,079 cycles in LR and
+3,054 in SR, with no slip counted. The 24 dB LR channel and both SR channels then passed
+the whole check. On the 32 dB LR channel the preset taps left 19 to 24 symbol errors in the
+95,904 symbols after each lock.
+
 Measured eye and detector under noise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
