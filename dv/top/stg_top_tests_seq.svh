@@ -62,6 +62,7 @@ function automatic string coef_text(coef_grp_t coef);
 endfunction
 
 task automatic seq_trace_windows();
+  /*verilator no_inline_task*/
   if (seq_tracing || !$test$plusargs("trace_windows")) return;
   seq_tracing = 1'b1;
   fork

@@ -831,6 +831,7 @@ module stg_cdr_tb;
   // sinusoidal jitter and the noise of +hold_noise. The slicer's symbol error rate must come
   // within a factor of two of +hold_ser, so the run cannot pass at a milder operating point.
   task automatic test_noise_hold(real ppm);
+    /*verilator no_inline_task*/
     set_t   tracking = tracking_set();
     longint lock_time;
     real    noise = 0.0;
@@ -953,6 +954,7 @@ module stg_cdr_tb;
   // frequency steps. Lock is acquired without noise; the run prints only, checking that the
   // traced closed counts match the detector's.
   task automatic test_slip_stats();
+    /*verilator no_inline_task*/
     longint lock_time;
     real noise = 0.0;
     int blocks = 100000;
