@@ -270,13 +270,19 @@ module stg_cdr_tb;
 
   task automatic start_channel(real ppm, longint unsigned channel_seed);
     string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
+    string pulse_path;
+    real   gain_db;
     tx = new(PATTERN_PRBS31, channel_seed, 1'b0);
     tx.set_fir(taps.tx_fir, taps.tx_main);
-    channel = new(tx, {cases_dir(), "/pulse_", variant, ".txt"}, channel_seed + 1);
+    if (!$value$plusargs("pulse=%s", pulse_path))
+      pulse_path = {cases_dir(), "/pulse_", variant, ".txt"};
+    channel = new(tx, pulse_path, channel_seed + 1);
     channel.ppm = ppm;
     channel.sj_amplitude = sj_ui;
     channel.sj_frequency = sj_per_symbol;
     void'($value$plusargs("noise_rms=%f", channel.noise_rms));
+    if ($value$plusargs("channel_gain_db=%f", gain_db))
+      channel.amplitude = 10.0 ** (gain_db / 20.0);
     pi = new(PI_LATENCY);
     adc = new(channel, pi, channel_seed + 2);
     sink = new(tx);
@@ -359,6 +365,8 @@ module stg_cdr_tb;
   localparam int EYE_TOLERANCE = 8;  // codes from the eye centre of the sweep
 
   function automatic int eye_centre();
+    int code;
+    if ($value$plusargs("eye_centre=%d", code)) return code;
     return (VARIANT == VARIANT_LR) ? 56 : 62;
   endfunction
 
