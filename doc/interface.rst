@@ -881,19 +881,13 @@ With ``sgn(v)`` = -1 for ``v < 0`` and +1 otherwise (so ``sgn(0)`` = +1), the co
 
    FFE tap j:   g = sum over k of sgn(e_k) * sgn(x_t[k + M - j])        -16 .. 16
    feedback:    g = sum over k of sgn(e_k) * a(d_{k-1})                 -48 .. 48
-   level i:     g = (sum over k with d_k = i of sgn(e_k)) << 2          -64 .. 64
+   level i:     g = sum over k with d_k = i of sgn(e_k)                 -16 .. 16
 
 ``x_t`` are the trimmed samples indexed relative to lane 0 of block b, as for the FFE, so
 the tap regressor spans ``x_t[M - NT + 1]`` to ``x_t[15 + M]``. Every sample it reads
 belongs to a trimmed block that FFE block b drew on, so a valid slicer block never
 correlates over an invalid sample. The feedback regressor is the nominal symbol value
 of the previous decision, not its sign.
-
-The level sum is scaled by 4 (``ADAPT_LEVEL_SHIFT`` = 2) because a level is decided on
-about a quarter of the 16 lanes. At equal step shifts a level then moves at most about as
-fast as a tap, where before it gained at most about one code per 1,900 cycles at
-``mu_level`` = 8 in LR. The scale is exact, so a level update at ``mu_level`` = m equals
-the unscaled update at m - 2 for m >= 2. ``g`` is 8 bits signed (``ADAPT_CORR_W`` = 8).
 
 Accumulator and update
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -920,8 +914,7 @@ computes, exactly and without overflow:
 therefore applied once per write, before the step, and moves ``A`` towards zero by
 ``A >>> (16 - leak)``: ``leak`` = 1 is the weakest and 15 halves the accumulator.
 The step shifts ``mu_ffe``, ``mu_fb`` and ``mu_level`` run from 0 (16 LSB per
-unit of ``g``) to 15 (2^-15 LSB), so a level moves by at most 64 LSB per write at
-``mu_level`` = 0 and the step ``g * 2^(15 - mu)`` stays within ±2^21. The FFE tap moves against the correlation because the
+unit of ``g``) to 15 (2^-15 LSB). The FFE tap moves against the correlation because the
 regressor enters the error with a positive sign; the levels and the feedback tap move
 with it. Written feedback and level values lie in -127 .. 127, so the 8-bit saturation of
 the commit controller never acts on them.
