@@ -914,9 +914,11 @@ computes, exactly and without overflow:
 therefore applied once per write, before the step, and moves ``A`` towards zero by
 ``A >>> (16 - leak)``: ``leak`` = 1 is the weakest and 15 halves the accumulator.
 The step shifts ``mu_ffe``, ``mu_fb`` and ``mu_level`` run from 0 (16 LSB per
-unit of ``g``) to 15 (2^-15 LSB). The FFE tap moves against the correlation because the
-regressor enters the error with a positive sign; the levels and the feedback tap move
-with it. Written feedback and level values lie in -127 .. 127, so the 8-bit saturation of
+unit of ``g``) to 15 (2^-15 LSB). ``mu_level`` resets to 6, two below ``mu_ffe`` and
+``mu_fb``, because a level sums only the lanes decided at it (about 4 of the 16) and its
+correlation is therefore about a quarter of a tap's. The FFE tap moves against the
+correlation because the regressor enters the error with a positive sign; the levels and
+the feedback tap move with it. Written feedback and level values lie in -127 .. 127, so the 8-bit saturation of
 the commit controller never acts on them.
 
 With ``M`` or ``N`` outside the ranges of `FFE`_ the written values are unspecified but
@@ -1381,7 +1383,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0
    * - 22
      - [0] adapt_freeze, [11:8] mu_ffe, [15:12] mu_level, [19:16] mu_fb, [27:24] leak
-     - 1, 8, 8, 8, 0
+     - 1, 8, 6, 8, 0
    * - 23
      - [23:0] hold_tap, [24] hold_fb, [25] hold_level
      - main and first precursor taps held

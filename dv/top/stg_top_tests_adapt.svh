@@ -192,6 +192,19 @@ task automatic learning_curve(input longint start, input string label, input set
   end
 endtask
 
+// Steps of the convergence tests, the reset values unless +mu_ffe, +mu_level or +mu_fb give
+// others for a study
+function automatic int adapt_step(string name);
+  ctrl_grp_t defaults = ctrl_default(VARIANT);
+  int        value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  case (name)
+    "mu_ffe": return int'(defaults.mu_ffe);
+    "mu_level": return int'(defaults.mu_level);
+    default: return int'(defaults.mu_fb);
+  endcase
+endfunction
+
 // Preset taps or a cursor-only FFE, default steps; the learning curve of the mean |e| must reach
 // its steady state within the budget, and the link must then run PRBS31 error-free.
 task automatic test_adapt_converge(variant_e variant, bit cursor_only);
@@ -206,7 +219,7 @@ task automatic test_adapt_converge(variant_e variant, bit cursor_only);
   source = SOURCE_CHANNEL;
   configure_adapt(taps, cursor_only);
   first_set = model.sets[model.work_tag];
-  start_adapt(8, 8, 8, 0, start);
+  start_adapt(adapt_step("mu_ffe"), adapt_step("mu_level"), adapt_step("mu_fb"), 0, start);
   learning_curve(start, cursor_only ? "a cursor-only FFE" : "the preset taps", first_set, 1'b0,
                  converged_at);
 
@@ -219,14 +232,6 @@ task automatic test_adapt_converge(variant_e variant, bit cursor_only);
 endtask
 
 // CLOCK RECOVERY IN LOOP MODE
-
-// Steps of the loop-mode tests, the defaults unless +mu_ffe, +mu_level or +mu_fb give others
-// for a study
-function automatic int loop_step(string name);
-  int value;
-  if ($value$plusargs({name, "=%d"}, value)) return value;
-  return 8;
-endfunction
 
 // Lock at the eye centre with the preset taps, then adaptation from the preset taps in the
 // acquisition gear, as in bring-up, and on the same lock from a cursor-only FFE in the tracking
@@ -262,7 +267,7 @@ task automatic test_adapt_loop(variant_e variant, real ppm);
     // closed eye of a cursor-only FFE and move the phase away from it.
     if (!cursor_only) begin
       first_set = model.sets[model.work_tag];
-      start_adapt(loop_step("mu_ffe"), loop_step("mu_level"), loop_step("mu_fb"), 0, start);
+      start_adapt(adapt_step("mu_ffe"), adapt_step("mu_level"), adapt_step("mu_fb"), 0, start);
     end else begin
       int coefficients[$];
       int bank = free_bank();

@@ -435,7 +435,7 @@ package stg_pkg;
     ctrl.gear_trk = gear_trk_default();
     ctrl.adapt_freeze = 1'b1;
     ctrl.mu_ffe = 4'd8;
-    ctrl.mu_level = 4'd8;
+    ctrl.mu_level = 4'd6;
     ctrl.mu_fb = 4'd8;
     ctrl.leak = 4'd0;
     ctrl.hold_tap = '0;
