@@ -1636,15 +1636,19 @@ path. It never writes a set directly.
    * - FAIL
      - 8
      - 1
-     - 1
+     - 0
      - 0
      - yes
      - WAIT_SIGNAL on START
 
-IDLE and FAIL leave the loops to software: the AGC runs when ``agc_en`` is 1 and the
-adaptation engine when ``adapt_freeze`` is 0. In the other states ``agc_run`` and
-``adapt_run`` gate those bits, so software clears ``adapt_freeze`` (a CTRL commit) before
-START when bring-up is to train the FFE. A START in any other state is ignored.
+IDLE leaves the loops to software: the AGC runs when ``agc_en`` is 1 and the adaptation
+engine when ``adapt_freeze`` is 0. FAIL leaves the AGC to software in the same way but
+stops adaptation whatever ``adapt_freeze``. FAIL is also reached on a dead line (no signal
+for ``t_sigdet`` cycles in WAIT_SIGNAL), and there the updates on zero input would drive
+the inner levels to ``level_min`` and the taps away from their values, which the next
+START would then acquire with. In the other states ``agc_run`` and ``adapt_run`` gate
+those bits, so software clears ``adapt_freeze`` (a CTRL commit) before START when bring-up
+is to train the FFE. A START in any other state is ignored.
 
 Each state counts its cycles from the edge it is entered on with a 16-bit timer. A timer
 ``t`` expires on the cycle the count reaches ``t`` (a value of 0 expires on the first

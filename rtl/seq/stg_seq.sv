@@ -202,15 +202,18 @@ module stg_seq
   assign seq.sw_abort = abort_q;
 
   // LOOP ENABLES
+  // FAIL stops adaptation because it is also reached on a dead line, where the sign-sign
+  // updates on zero input would drive the inner levels to level_min before the next START.
   always_comb begin
     agc_run   = 1'b0;
     adapt_run = 1'b0;
     cdr_hold  = 1'b0;
     unique case (state_q)
-      SEQ_IDLE, SEQ_FAIL, SEQ_TRACK: begin
+      SEQ_IDLE, SEQ_TRACK: begin
         agc_run   = 1'b1;
         adapt_run = 1'b1;
       end
+      SEQ_FAIL: agc_run = 1'b1;
       SEQ_WAIT_SIGNAL: cdr_hold = 1'b1;
       SEQ_AGC: agc_run = 1'b1;
       SEQ_FFE, SEQ_MLSE: adapt_run = 1'b1;

@@ -129,6 +129,9 @@ module stg_seq_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
       state_q inside {SEQ_WAIT_SIGNAL, SEQ_AGC, SEQ_ACQUIRE, SEQ_REACQUIRE} |-> !adapt_run);
 
+  a_no_adaptation_in_fail :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) state_q == SEQ_FAIL |-> !adapt_run);
+
   a_hold_without_signal :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
       cdr_hold |-> state_q == SEQ_WAIT_SIGNAL && !agc_run);
