@@ -89,6 +89,8 @@ module stg_top_tb;
   logic                    irq;
   logic                    core_flip;
   logic                    core_in_tag;
+  coef_grp_t               core_coef;  // working set of the design, not of the model
+  seq_state_e              core_seq_state;
 
   stg_apb_if apb (.pclk(pclk));
 
@@ -121,8 +123,11 @@ module stg_top_tb;
         .rx_valid      (rx_valid),
         .rx_reliability(rx_reliability)
     );
-    assign core_flip   = u_dut.u_core.flip;
+    assign core_flip = u_dut.u_core.flip;
     assign core_in_tag = u_dut.u_core.in_tag;
+    assign core_coef = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1.coef :
+        u_dut.u_core.sets.set0.coef;
+    assign core_seq_state = u_dut.u_core.seq_state;
   end else begin : g_sr
     stg_pam4rx_sr #(
         .LANES(LANES)
@@ -152,8 +157,11 @@ module stg_top_tb;
         .rx_valid (rx_valid)
     );
     assign rx_reliability = '0;
-    assign core_flip      = u_dut.u_core.flip;
-    assign core_in_tag    = u_dut.u_core.in_tag;
+    assign core_flip = u_dut.u_core.flip;
+    assign core_in_tag = u_dut.u_core.in_tag;
+    assign core_coef = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1.coef :
+        u_dut.u_core.sets.set0.coef;
+    assign core_seq_state = u_dut.u_core.seq_state;
   end
 
   // ENVIRONMENT

@@ -6,6 +6,7 @@ localparam int SIGNAL_SLACK = 256;  // signal detect (two windows) and the event
 localparam real WEAKER_DB = 2.0;
 localparam int SHORT_FFE = 4096;  // t_ffe where the test is not about the figure
 localparam int LOS_WAIT = 300;  // cycles without signal once WAIT_SIGNAL is seen
+localparam int DEAD_LINE_CYCLES = 20000;  // cycles in FAIL with no signal
 
 int seq_crossing = -1;  // DSP cycles after the CMD write before the model takes START
 int seq_target = -1;  // AGC target, the window mean of the nominal channel at the reset gain
@@ -495,6 +496,83 @@ task automatic test_seq_reset(variant_e variant);
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
 endtask
 
+// DEAD LINE IN FAIL
+
+task automatic seq_wait_core_state(seq_state_e state, longint limit, string step);
+  longint start = cycle;
+  while (core_seq_state != state && cycle - start < limit) wait_cycles(1);
+  expect_that(core_seq_state == state, $sformatf(
+              "%s: sequencer reaches %s within %0d cycles, in %s", step, state.name(), limit,
+              core_seq_state.name()));
+endtask
+
+function automatic string core_levels();
+  return $sformatf("%0d %0d %0d %0d", $signed(core_coef.level[0]), $signed(core_coef.level[1]),
+                   $signed(core_coef.level[2]), $signed(core_coef.level[3]));
+endfunction
+
+// The signal goes away halfway through FFE and stays away, so the sequencer passes through
+// WAIT_SIGNAL to FAIL after t_sigdet. The design's taps and levels must stay as they were at the
+// loss through DEAD_LINE_CYCLES in FAIL, and a START with the signal back must reach TRACK.
+task automatic test_seq_dead_line(variant_e variant);
+  stg_taps_file        taps = load_taps();
+  ctrl_grp_t           defaults = ctrl_default(VARIANT);
+  coef_grp_t           held;
+  int                  changed = 0;
+  longint              counted;
+  longint              figure;
+  logic         [31:0] status;
+  if (!needs(variant)) return;
+  watchdog_limit = 2 * BRINGUP_LIMIT + 2 * int'(defaults.t_sigdet) + DEAD_LINE_CYCLES + 30000;
+  seq_measure_target(taps);
+  seq_prepare(taps, 0, int'(defaults.t_ffe));
+  seq_watch();
+  seq_arm(EV_BRINGUP_FAIL);
+  seq_start();
+  wait_cycles(SIGNAL_DELAY);
+  seq_apply_signal(taps, 0.0, 0.0, 1.0);
+  seq_wait_core_state(SEQ_FFE, BRINGUP_LIMIT, "to FFE");
+  wait_cycles(int'(defaults.t_ffe) / 2);
+  expect_that(core_seq_state == SEQ_FFE, "signal lost in FFE");
+
+  // No signal for twice t_sigdet ends in FAIL
+  channel.amplitude = 0.0;
+  seq_wait_core_state(SEQ_WAIT_SIGNAL, 4 * 64 + 64, "loss in FFE");
+  held = core_coef;
+  wait_cycles(2 * int'(defaults.t_sigdet));
+  irq_status(status);
+  expect_that(core_seq_state == SEQ_FAIL && status[EV_BRINGUP_FAIL], $sformatf(
+              "no signal for twice t_sigdet: in %s, IRQ_STATUS 0x%02h, FAIL and BRINGUP_FAIL expected",
+              core_seq_state.name(), status));
+  $display("dead line: FAIL at cycle %0d, levels %s at the loss", cycle, core_levels());
+
+  // Dead line in FAIL
+  for (int waited = 0; waited < DEAD_LINE_CYCLES; waited += 100) begin
+    wait_cycles(100);
+    if (core_coef != held) changed++;
+  end
+  $display("dead line: %0d cycles in FAIL, levels %s, model levels %0d %0d %0d %0d",
+           DEAD_LINE_CYCLES, core_levels(),
+           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0)),
+           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0) + 1),
+           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0) + 2),
+           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0) + 3));
+  expect_that(core_seq_state == SEQ_FAIL && changed == 0 && core_coef == held, $sformatf(
+              "dead line: taps and levels as at the loss through %0d cycles in FAIL (%0d of %0d samples differ), in %s",
+              DEAD_LINE_CYCLES, changed, DEAD_LINE_CYCLES / 100, core_seq_state.name()));
+
+  // START with the signal back
+  seq_arm(EV_BRINGUP_DONE);
+  seq_start();
+  wait_cycles(SIGNAL_DELAY);
+  channel.amplitude = 1.0;
+  seq_signal_on = cycle;
+  seq_wait_done("restart after the dead line", BRINGUP_LIMIT + SIGNAL_SLACK, counted);
+  seq_check_done("restart after the dead line", counted, figure);
+  seq_check_data("restart after the dead line, TRACK");
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
 // DISPATCH
 
 task automatic run_seq_test(string name, output bit found);
@@ -512,6 +590,8 @@ task automatic run_seq_test(string name, output bit found);
     "seq_fail_lr": test_seq_fail(VARIANT_LR);
     "seq_reset_sr": test_seq_reset(VARIANT_SR);
     "seq_reset_lr": test_seq_reset(VARIANT_LR);
+    "seq_dead_line_sr": test_seq_dead_line(VARIANT_SR);
+    "seq_dead_line_lr": test_seq_dead_line(VARIANT_LR);
     default: found = 1'b0;
   endcase
 endtask
