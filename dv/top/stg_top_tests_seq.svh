@@ -506,9 +506,13 @@ task automatic seq_wait_core_state(seq_state_e state, longint limit, string step
               core_seq_state.name()));
 endtask
 
-function automatic string core_levels();
-  return $sformatf("%0d %0d %0d %0d", $signed(core_coef.level[0]), $signed(core_coef.level[1]),
-                   $signed(core_coef.level[2]), $signed(core_coef.level[3]));
+function automatic string level_list(coef_grp_t coef);
+  set_t  set;
+  string text = "";
+  set.coef = coef;
+  for (int level = 0; level < 4; level++)
+    text = {text, $sformatf(" %0d", adapt_coefficient(set, int'(UPD_LEVEL0) + level))};
+  return text;
 endfunction
 
 // The signal goes away halfway through FFE and stays away, so the sequencer passes through
@@ -544,19 +548,15 @@ task automatic test_seq_dead_line(variant_e variant);
   expect_that(core_seq_state == SEQ_FAIL && status[EV_BRINGUP_FAIL], $sformatf(
               "no signal for twice t_sigdet: in %s, IRQ_STATUS 0x%02h, FAIL and BRINGUP_FAIL expected",
               core_seq_state.name(), status));
-  $display("dead line: FAIL at cycle %0d, levels %s at the loss", cycle, core_levels());
+  $display("dead line: FAIL at cycle %0d, levels%s at the loss", cycle, level_list(core_coef));
 
   // Dead line in FAIL
   for (int waited = 0; waited < DEAD_LINE_CYCLES; waited += 100) begin
     wait_cycles(100);
     if (core_coef != held) changed++;
   end
-  $display("dead line: %0d cycles in FAIL, levels %s, model levels %0d %0d %0d %0d",
-           DEAD_LINE_CYCLES, core_levels(),
-           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0)),
-           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0) + 1),
-           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0) + 2),
-           adapt_coefficient(model.sets[model.work_tag], int'(UPD_LEVEL0) + 3));
+  $display("dead line: %0d cycles in FAIL, levels%s, model levels%s", DEAD_LINE_CYCLES,
+           level_list(core_coef), level_list(model.sets[model.work_tag].coef));
   expect_that(core_seq_state == SEQ_FAIL && changed == 0 && core_coef == held, $sformatf(
               "dead line: taps and levels as at the loss through %0d cycles in FAIL (%0d of %0d samples differ), in %s",
               DEAD_LINE_CYCLES, changed, DEAD_LINE_CYCLES / 100, core_seq_state.name()));
