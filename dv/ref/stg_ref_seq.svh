@@ -120,7 +120,7 @@ class stg_ref_seq;
   endfunction
 
   function bit adapt_run();
-    return state inside {SEQ_IDLE, SEQ_FFE, SEQ_MLSE, SEQ_TRACK, SEQ_FAIL};
+    return state inside {SEQ_IDLE, SEQ_FFE, SEQ_MLSE, SEQ_TRACK};
   endfunction
 
   function bit cdr_hold();
