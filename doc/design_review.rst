@@ -283,6 +283,138 @@ Review of the clock recovery revision
        ``cdr_lr32_gear_ramp`` force a gear shift onto a ramp in the unit testbench, with the
        step bound asserted on every cycle
 
+Review of the slip rule at the operating noise
+----------------------------------------------
+
+At a slicer symbol error rate near 1e-3 noise closed single blocks, and the run classifier
+judged each such closed run by the signs of two-block detector sums, which are noise at the
+eye centre. The eye state is now judged on an eight-block sum of the closed count, centred
+on the classified block, with per-variant reset values. A reviewer who had no part in the
+revision replayed its first draft (an eight-block sum behind the classified block and the
+exit side from the two blocks before the last seven of the open run) on synthetic detector
+and closed-count profiles pinned to the measured S-curve.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - CR-1
+     - high
+     - Fast passes at 160 lanes (±300 ppm acquisition, 6.1 codes per cycle) were never
+       classified. An open run shorter than nine blocks took its exit side from its entry
+       blocks, so every closed run between passes in one direction was an excursion (683
+       of 690 closed runs in replay), and a sum behind the block opened the eye only past
+       its centre. The frequency aid then never acted.
+     - The classifier works on ``pd_in`` four blocks late, so the sum is centred on the
+       classified block, and the exit side is a snapshot of the last two blocks up to the
+       last block with the sum below ``eye_open``. Slips come out four blocks later.
+     - ``make test``: ``cdr_lr160_acquire_p300ppm``, ``cdr_lr160_acquire_m300ppm``,
+       ``cdr_sr160_acquire_p300ppm``, ``cdr_sr160_acquire_m300ppm`` (lock from 8 codes
+       within 5,103 cycles, 22 to 29 slips, none in the wrong direction)
+   * - CR-2
+     - medium
+     - The binding case for false slips is ±200 ppm with 0.1 UI of sinusoidal jitter,
+       which the draft did not measure. The SR margin is thin: P(W > 48) is 2e-13 per
+       block at a mean closed count of 2.02 and 2e-7 at 3.0.
+     - Measured under jitter: SR mean closed count 2.11 at 3.1e-3, under the 2.8 at which
+       ``eye_closed`` would have to rise, so it stays 48.
+     - ``make test``: ``cdr_*32_noise_hold_{0ppm,p200,m200}_ser{1e3,3e3}`` (200,000 cycles,
+       no slip, lock held); largest sum 42 against 48 in SR at 3.1e-3 (known issue)
+   * - CR-3
+     - medium
+     - LR ``eye_open`` 40 sat 3 sigma below the sum at the LR false zeros (mean 57 to 60).
+       Dips opened noise runs there, half of them judged as slips, which blocked the
+       escape ramp and kicked ``f``.
+     - LR ``eye_open`` 32 (P(W < 32) = 2e-6 per block at a false zero).
+     - ``make test``: ``cdr_lr32_escape``, ``cdr_lr160_escape``, ``cdr_lr32_acquire_0ppm``
+   * - CR-4
+     - low
+     - Blocks before reset counted as open, so the sum of the first block read open at any
+       phase and faked a first open run, whose closing was judged.
+     - The eye state holds until eight blocks have been taken in since the DSP reset.
+     - Assertion of the fill hold in ``stg_cdr_chk``; ``cdr_*_acquire_m300ppm`` (first
+       slip direction)
+   * - CR-5
+     - low
+     - A burst of fully closed blocks at the eye closes the sum (LR on every burst of four
+       or more, SR three or more) and ends lock half the time.
+     - Stated in the specification as the burst tolerance (two blocks in LR, one in SR).
+       No minimum closed-run length was added.
+     - None (tolerance stated, no burst test)
+   * - CR-6
+     - low
+     - With a fixed exit lag, slow early LR slips (0.25 to 2 codes per cycle) read their
+       exit on the wrong side where the closed count rises gradually.
+     - The exit snapshot of CR-1.
+     - ``make test``: ``cdr_lr32_slip``, ``cdr_lr32_slip_noise``, ``cdr_sr32_slip_noise``
+
+Checked and found to hold: a closed run of one block cannot occur with the reset values, the
+gear flip leaves the eye fields alone (they are in CTRL), a CTRL commit that mixes two
+``eye_thr`` values in the sum gives about 6e-5 false slips per commit, invalid blocks in the
+sum only move the exit earlier, and ``cdr_hold`` freezes the sum with the run state.
+
+Review of the level adaptation step
+-----------------------------------
+
+The first proposal for faster level convergence scaled the level correlation by 4. A
+reviewer who had no part in it measured the proposal as today's rule at ``mu_level`` minus 2,
+which is bit-exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - AR-1
+     - medium
+     - ``adapt_conv_lr32_preset`` sets ``mu_level`` 6 and gives 10.1, 12.9, 13.4, 13.6, 10.0
+       and 13.7 percent over the preset's error power with seeds 1 to 6, and more with the
+       shift.
+     - No shift. The limit of 10 percent stands and the test stays a known failure.
+     - ``make test``: ``adapt_conv_lr32_preset`` (known failure)
+   * - AR-2
+     - medium
+     - A fixed shift changes every explicit ``mu_level`` and lets ``mu_level`` 0 step a
+       level by up to 64 LSB, so that level 2 can meet level 3 (levels -55 -18 19 55 and
+       nine of sixteen lanes at level 2 give L2 = 55 = L3).
+     - The shift was dropped. The ``mu_level`` reset value is 6 instead of 8.
+     - ``make test``: ``*160_adapt_loop_*``, ``adapt_*_rails`` (random ``mu_level``)
+   * - AR-3
+     - medium
+     - The 160-lane LR convergence at +200 ppm predicted from 32 lanes lies anywhere from
+       12,910 to 16,172 cycles against 16,384.
+     - Measured at 160 lanes at the new reset value: 12,332 cycles.
+     - ``make test``: ``lr160_adapt_loop_lr_p200ppm``, ``lr160_adapt_loop_lr_0ppm``
+       (12,847), ``lr160_adapt_loop_lr_m200ppm`` (8,492)
+   * - AR-4
+     - medium
+     - With ``adapt_freeze`` cleared, a loss of signal longer than ``t_sigdet`` ends in
+       FAIL, where the adaptation still ran on a dead line and drove the inner levels to
+       ``level_min``, so a later START acquired with wrong levels.
+     - ``adapt_run`` is 0 in FAIL, whatever ``adapt_freeze`` (sequencer states table of
+       the specification).
+     - ``make test``: ``*_seq_dead_line_*`` (taps and levels unchanged through 20,000
+       cycles of FAIL on a dead line, then START to TRACK); assertion
+       ``a_no_adaptation_in_fail`` of ``stg_seq_chk``
+   * - AR-5
+     - low
+     - "A level moves at most about as fast as a tap" is not a bound.
+     - Gone with the shift.
+     - None
+
+Checked and found to hold: widths and accumulator ranges at 16, 32 and 160 lanes, leakage
+against the step, level dither of about 0.45 LSB rms after convergence, and tagged updates
+across a commit.
+
 Mutant table
 ------------
 
@@ -419,19 +551,19 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - 96
    * - M31
      - ``stg_adapt``
-     - killed by ``adapt_lr16_random``
+     - killed by ``adapt_lr32_random``
      - 34
    * - M32
      - ``stg_adapt``
-     - killed by ``adapt_lr16_random``
+     - killed by ``adapt_lr32_random``
      - 38
    * - M33
      - ``stg_adapt``
-     - killed by ``adapt_lr16_random``
+     - killed by ``adapt_lr32_random``
      - 36
    * - M34
      - ``stg_adapt``
-     - killed by ``adapt_lr16_random``
+     - killed by ``adapt_lr32_random``
      - 40
    * - M35
      - ``stg_monitor``
