@@ -605,6 +605,9 @@ task automatic test_seq_abort_start(variant_e variant);
   seq_wait_state(SEQ_FAIL, int'(defaults.t_sigdet) + 64, "no signal");
   seq_start_aborts("START in FAIL");
   $display("sequencer events: %0d fail, %0d aborts", model.seq.fail_events, model.seq.aborts);
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
 // DEAD LINE IN FAIL
 
 task automatic seq_wait_core_state(seq_state_e state, longint limit, string step);
