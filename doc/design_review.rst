@@ -422,8 +422,8 @@ Each row of ``dv/mutants/mutants.tsv`` is a one-line fault that ``make mutants``
 a copy of the tree. A row is killed when one of its unit's tests fails. It is proved when
 an equivalence run shows that no input sequence after reset tells it from the design
 (``dv/formal/equivalent_mutants.list``), and waived when neither holds and the reason is
-given here. The table gives the outcome of the last run of each row and the CPU seconds of
-its bench build at ``-O0`` and its tests on the shared machine.
+given here. The table gives the outcome of each row in the clean-clone ``.ci/run`` of this
+tree and the CPU seconds of its bench build at ``-O0`` and its tests.
 
 .. list-table::
    :header-rows: 1
@@ -435,48 +435,48 @@ its bench build at ``-O0`` and its tests on the shared machine.
      - CPU s
    * - M01
      - ``stg_apb_regs``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_reg_access``
+     - 56
    * - M02
      - ``stg_apb_regs``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_reg_access``
+     - 56
    * - M03
      - ``stg_apb_regs``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_reg_access``
+     - 56
    * - M04
      - ``stg_apb_regs``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_pslverr``
+     - 58
    * - M05
      - ``stg_commit_ctrl``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_reg_access``
+     - 58
    * - M06
      - ``stg_commit_ctrl``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_pslverr``
+     - 59
    * - M07
      - ``stg_commit_ctrl``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_pslverr``
+     - 60
    * - M08
      - ``stg_commit_ctrl``
-     - killed in the CI share, not rerun with this table
-     - 
+     - killed by ``ctl_lr_seq_commit``
+     - 76
    * - M09
      - ``stg_trim``
      - killed by ``trim16_random``
-     - 33
+     - 38
    * - M10
      - ``stg_trim``
      - killed by ``trim16_random``
-     - 29
+     - 37
    * - M11
      - ``stg_trim``
      - killed by ``trim16_random``
-     - 26
+     - 36
    * - M12
      - ``stg_ffe``
      - survived its tests, then proved equivalent with the Yosys equivalence passes (LR and SR), main cursor 0 to NT - 1
@@ -488,7 +488,7 @@ its bench build at ``-O0`` and its tests on the shared machine.
    * - M14
      - ``stg_ffe``
      - killed by ``ffe_lr16_shapes``
-     - 49
+     - 48
    * - M15
      - ``stg_ffe``
      - proved equivalent with eqy
@@ -504,27 +504,27 @@ its bench build at ``-O0`` and its tests on the shared machine.
    * - M18
      - ``stg_slicer``
      - killed by ``cdr_sr32_acquire_0ppm``
-     - 104
+     - 89
    * - M19
      - ``stg_slicer``
      - killed by ``cdr_sr32_acquire_0ppm``
-     - 106
+     - 87
    * - M20
      - ``stg_cdr``
      - killed by ``cdr_sr32_acquire_0ppm``
-     - 65
+     - 90
    * - M21
      - ``stg_cdr``
      - killed by ``cdr_sr32_slip``
-     - 221
+     - 150
    * - M22
      - ``stg_cdr``
      - killed by ``cdr_sr32_acquire_0ppm``
-     - 60
+     - 87
    * - M23
      - ``stg_cdr``
-     - killed by ``cdr_sr32_acquire_0ppm`` (the bench's bound on the manual-mode approach)
-     - 124
+     - killed by ``cdr_sr32_acquire_0ppm``
+     - 136
    * - M24
      - ``stg_decode``
      - proved equivalent with the Yosys equivalence passes (LR and SR)
@@ -532,11 +532,11 @@ its bench build at ``-O0`` and its tests on the shared machine.
    * - M25
      - ``stg_decode``
      - killed by ``sr32_sr_prbs31``
-     - 420
+     - 160
    * - M26
      - ``stg_decode``
      - killed by ``sr32_latency_sr``
-     - 446
+     - 171
    * - M27
      - ``stg_mlse``
      - survived its tests, not proved, waived (``dv/mutants/waived.list``)
@@ -544,11 +544,11 @@ its bench build at ``-O0`` and its tests on the shared machine.
    * - M28
      - ``stg_mlse``
      - killed by ``mlse16_random``
-     - 105
+     - 60
    * - M30
      - ``stg_mlse``
      - killed by ``mlse16_random``
-     - 96
+     - 62
    * - M31
      - ``stg_adapt``
      - killed by ``adapt_lr32_random``
@@ -556,7 +556,7 @@ its bench build at ``-O0`` and its tests on the shared machine.
    * - M32
      - ``stg_adapt``
      - killed by ``adapt_lr32_random``
-     - 38
+     - 36
    * - M33
      - ``stg_adapt``
      - killed by ``adapt_lr32_random``
@@ -564,39 +564,39 @@ its bench build at ``-O0`` and its tests on the shared machine.
    * - M34
      - ``stg_adapt``
      - killed by ``adapt_lr32_random``
-     - 40
+     - 37
    * - M35
      - ``stg_monitor``
      - killed by ``mon32_hist_back_to_back``
-     - 89
+     - 43
    * - M36
      - ``stg_monitor``
      - killed by ``mon32_hist_back_to_back``
-     - 102
+     - 46
    * - M37
      - ``stg_monitor``
      - killed by ``mon32_prbs7``
-     - 75
+     - 46
    * - M38
      - ``stg_monitor``
-     - killed by ``mon32_hist_back_to_back`` (``a_ram_read_taken``)
-     - 84
+     - killed by ``mon32_hist_back_to_back``
+     - 44
    * - M39
      - ``stg_seq``
      - killed by ``sr32_seq_los_sr``
-     - 706
+     - 222
    * - M40
      - ``stg_seq``
      - killed by ``sr32_seq_los_sr``
-     - 818
+     - 338
    * - M41
      - ``stg_seq``
      - killed by ``sr32_seq_los_sr``
-     - 646
+     - 161
    * - M42
      - ``stg_seq``
      - killed by ``sr32_seq_los_sr``
-     - 834
+     - 294
 
 M29 left the table because its line went with the MLSE split. We waive one row
 (``dv/mutants/waived.list``), which the runner reports without running it:

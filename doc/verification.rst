@@ -829,5 +829,3 @@ measured above.
      - not run with coverage; their cover points are counted from the 32-lane benches only
    * - the formal rows
      - not in this tree, see Formal
-   * - the mutant rows M01 to M08
-     - killed in an earlier CI share whose killing tests were not recorded, not rerun
