@@ -25,43 +25,33 @@ module decode_fv
   localparam int unsigned SLICER_DELAY = (HAS_MLSE ? LAT_MLSE - LAT_SLICER : 0) + LAT_DECODE;
   localparam int unsigned DEPTH = SLICER_DELAY + 1;  // one more block for the precoding carry
 
-  stg_dec_if #(.LANES(LANES)) slc_dec ();
-  stg_blk_if #(
-      .LANES(LANES),
-      .WIDTH(SYM_W + 1)
-  ) mlse_blk ();
-  stg_blk_if #(
-      .LANES(LANES),
-      .WIDTH(SYM_W)
-  ) bits_blk ();
-  stg_set_if sets ();
+  logic [2*LANES-1:0]            rx_data;
+  logic                          rx_valid;
+  logic [  LANES-1:0]            rx_reliability;
+  logic                          bits_valid;
+  logic                          bits_tag;
+  logic [  LANES-1:0][SYM_W-1:0] bits_data;
 
-  logic [2*LANES-1:0] rx_data;
-  logic               rx_valid;
-  logic [  LANES-1:0] rx_reliability;
-
-  assign slc_dec.valid  = slc_valid;
-  assign slc_dec.tag    = slc_tag;
-  assign slc_dec.sym    = slc_sym;
-  assign slc_dec.err    = slc_err;
-  assign slc_dec.flag   = slc_flag;
-  assign mlse_blk.valid = mlse_valid;
-  assign mlse_blk.tag   = mlse_tag;
-  assign mlse_blk.data  = mlse_data;
-  assign sets.set0      = set0;
-  assign sets.set1      = set1;
-  assign sets.work_tag  = 1'b0;
-
-  stg_decode #(
+  stg_decode_flat #(
       .LANES  (LANES),
       .VARIANT(VARIANT)
   ) u_decode (
       .clk_dsp       (clk_dsp),
       .rst_dsp_n     (rst_dsp_n),
-      .slc_dec       (slc_dec.dst),
-      .mlse_blk      (mlse_blk.dst),
-      .sets          (sets.stage),
-      .bits_blk      (bits_blk.src),
+      .slc_valid     (slc_valid),
+      .slc_tag       (slc_tag),
+      .slc_sym       (slc_sym),
+      .slc_err       (slc_err),
+      .slc_flag      (slc_flag),
+      .mlse_valid    (mlse_valid),
+      .mlse_tag      (mlse_tag),
+      .mlse_data     (mlse_data),
+      .set0          (set0),
+      .set1          (set1),
+      .work_tag      (1'b0),
+      .bits_valid    (bits_valid),
+      .bits_tag      (bits_tag),
+      .bits_data     (bits_data),
       .rx_data       (rx_data),
       .rx_valid      (rx_valid),
       .rx_reliability(rx_reliability)
