@@ -1930,7 +1930,15 @@ With the defaults, bring-up from signal detect to TRACK takes at most ``t_agc`` 
 Observation points for testbenches
 ----------------------------------
 
-The core names two signals for testbenches: ``in_tag``, the tag of the block in the input
-register, and ``flip``, high in the one cycle that ends with the edge at which the tag
-flips; the block captured on that edge is the first with the new tag. The
-reference model takes the flip edge from ``flip`` and checks everything else.
+The core names three signals for testbenches:
+
+* ``in_tag``, the tag of the block in the input register.
+* ``flip``, high in the one cycle that ends with the edge at which the tag flips. The block
+  captured on that edge is the first with the new tag.
+* ``cmd_pulse[CMD_START]``, high in the one cycle that ends with the edge at which the
+  sequencer takes a START command.
+
+The reference model takes the flip edge from ``flip`` and the START edge from
+``cmd_pulse[CMD_START]``, and checks everything else. A command reaches the DSP side through
+a synchronizer, so the edge at which the sequencer takes START depends on the phase of the
+two clocks.

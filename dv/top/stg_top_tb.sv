@@ -89,6 +89,7 @@ module stg_top_tb;
   logic                    irq;
   logic                    core_flip;
   logic                    core_in_tag;
+  logic                    core_start;
   coef_grp_t               core_coef;  // working set of the design, not of the model
   seq_state_e              core_seq_state;
 
@@ -125,6 +126,7 @@ module stg_top_tb;
     );
     assign core_flip = u_dut.u_core.flip;
     assign core_in_tag = u_dut.u_core.in_tag;
+    assign core_start = u_dut.u_core.cmd_pulse[CMD_START];
     assign core_coef = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1.coef :
         u_dut.u_core.sets.set0.coef;
     assign core_seq_state = u_dut.u_core.seq_state;
@@ -159,6 +161,7 @@ module stg_top_tb;
     assign rx_reliability = '0;
     assign core_flip = u_dut.u_core.flip;
     assign core_in_tag = u_dut.u_core.in_tag;
+    assign core_start = u_dut.u_core.cmd_pulse[CMD_START];
     assign core_coef = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1.coef :
         u_dut.u_core.sets.set0.coef;
     assign core_seq_state = u_dut.u_core.seq_state;
@@ -216,6 +219,8 @@ module stg_top_tb;
   longint model_checked = 0;
   longint model_mismatches = 0;
   loop_update_t loop_updates[$];
+  longint starts_written = 0;  // CMD START writes made for the model
+  longint starts_taken = 0;  // START pulses of the design passed to the model
 
   // Phase code
   bit pi_known = 1'b0;
@@ -427,6 +432,14 @@ module stg_top_tb;
     if (latency_on && rx_valid === 1'b1) latencies.push_back(find_latency());
   endfunction
 
+  // The command crossing varies by a cycle with the phase of the two clocks, so the model takes
+  // START on the edge at which the design's sequencer does
+  function automatic void take_start();
+    if (starts_taken == starts_written) fail("START pulse without a CMD START write");
+    else starts_taken++;
+    model.seq.start();
+  endfunction
+
   // Model step for the coming edge and the loop update it implies
   function automatic void feed_model(adc_block_t data, logic [4:0] slice, logic valid, logic flip);
     loop_state_t  earlier;
@@ -474,6 +487,7 @@ module stg_top_tb;
       last_flip_edge = cycle + 1;
     end
     observe();
+    if (core_start === 1'b1 && model_on && !dsp_reset_hold) take_start();
 
     next_block(data, slice, valid);
     adc_data = data;

@@ -7,8 +7,8 @@ localparam real WEAKER_DB = 2.0;
 localparam int SHORT_FFE = 4096;  // t_ffe where the test is not about the figure
 localparam int LOS_WAIT = 300;  // cycles without signal once WAIT_SIGNAL is seen
 localparam int DEAD_LINE_CYCLES = 20000;  // cycles in FAIL with no signal
+localparam int START_CROSSING_LIMIT = 16;  // DSP cycles from the CMD write to the START pulse
 
-int seq_crossing = -1;  // DSP cycles after the CMD write before the model takes START
 int seq_target = -1;  // AGC target, the window mean of the nominal channel at the reset gain
 longint seq_signal_on = -1;  // cycle the signal was applied
 longint seq_irq_cycle = -1;  // cycle irq was first seen high since the last arm
@@ -136,22 +136,30 @@ task automatic seq_prepare(stg_taps_file taps, int code, int t_ffe);
   commit_ok(groups(0, 0, 0, 0, 1), free_bank());
 endtask
 
-// START just after an AGC window ends, so that the crossing of the command cannot straddle the
-// end of a window and every block is invalid around it
+// START just after an AGC window ends, so that every bring-up starts at the same point of the
+// window. The model takes START from the design's pulse.
 task automatic seq_start(bit expect_error = 1'b0);
   /*verilator no_inline_task*/
   logic slverr;
   int   waited = 0;
+  int   crossing = 0;
   while (model.agc.count != 1 && waited < 1000) begin
     wait_cycles(1);
     waited++;
   end
+  starts_written++;
   apb.write(REG_CMD, 32'(1 << CMD_START), 4'hf, slverr);
   expect_that(slverr == expect_error, $sformatf("CMD START returned PSLVERR %0d", slverr));
-  if (slverr) return;
-  if (seq_crossing < 0 && !$value$plusargs("seq_start_crossing=%d", seq_crossing)) seq_crossing = 2;
-  wait_cycles(seq_crossing);
-  model.seq.start();
+  if (slverr) begin
+    starts_written--;
+    return;
+  end
+  while (starts_taken != starts_written && crossing < START_CROSSING_LIMIT) begin
+    wait_cycles(1);
+    crossing++;
+  end
+  expect_that(starts_taken == starts_written, $sformatf(
+              "START pulse within %0d cycles of the CMD write", START_CROSSING_LIMIT));
 endtask
 
 // Channel on at the given level, after the transmitter is made
