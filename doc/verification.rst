@@ -139,7 +139,8 @@ Invariants
    * - no datapath cycle sees a mixed coefficient set
      - ``ctl_*_commit_groups``, ``ctl_*_drain``, ``ctl_*_back_to_back``, ``ffe_*_alternate``,
        ``mlse*_alternate``, ``*32_commits_*``, ``*_latency_*``; the reference model takes
-       only the flip edge from the RTL and processes every block with the set of its tag
+       only the flip and START edges from the RTL and processes every block with the set
+       of its tag
      - ``a_tag_latency`` (trim, slicer, MLSE), ``a_mlse_tag`` (decode), ``a_drain``,
        ``a_working_stable``, ``a_update_coef_only``, ``a_tag_flip``, ``a_tag_flipped``
        (commit controller); ``make formal``: ``commit``
