@@ -13,6 +13,8 @@ module stg_monitor_tb;
   localparam longint BITS_MAX = (longint'(1) << PRBS_BITS_W) - 1;
   localparam longint SUM_MAX = (longint'(1) << SNR_SUM_W) - 1;
   localparam int READ_SLACK = 40;  // cycles a deferred hit may wait in the read checks
+  localparam int HIST_RESTART_AT = 200;  // cycles into a clear for its reads and its restart
+  localparam int HIST_CLEAR_MARGIN = 24;  // cycles kept clear of the end of a clear
 
   // DUT
   logic clk_dsp;
@@ -662,6 +664,114 @@ module stg_monitor_tb;
     hist_compare_all();
   endtask
 
+  // A sample in the middle of a bin, mode 0
+  function automatic void hist_sample(int bin);
+    ffe_valid = 1;
+    ffe_y[0]  = (bin / 32) * 16 - 128 + 8;
+    ffe_y[1]  = (bin % 32) * 8 - 128 + 4;
+  endfunction
+
+  // A read during a clear returns the old count or 0
+  task automatic hist_read_clearing(int bin, longint old, string step);
+    /*verilator no_inline_task*/
+    int count;
+    int answered;
+    int requested;
+    hist_read(bin, count, answered, requested);
+    if (count != old && count != 0)
+      fail($sformatf("%s: bin %0d reads %0d during the clear, old count %0d", step, bin, count, old
+           ));
+    $display("%s: bin %0d reads %0d during the clear (old count %0d), answered after %0d cycles",
+             step, bin, count, old, answered - requested);
+  endtask
+
+  // Samples of one bin until the cycle, then no sample until the clear that started at first has
+  // ended with a margin; counting then starts afresh
+  task automatic hist_clear_end(int bin, int first);
+    /*verilator no_inline_task*/
+    while (cycle < first + HIST_BINS - HIST_CLEAR_MARGIN) begin
+      hist_sample(bin);
+      step();
+    end
+    set_idle();
+    while (cycle < first + HIST_BINS + HIST_CLEAR_MARGIN) step();
+    hist_count.delete();
+    hist_taken_cycle.delete();
+    hist_counting = 1;
+  endtask
+
+  // Reads during a clear, HIST_RUN during a clear, and HIST_RUN with HIST_STOP on one cycle
+  task automatic test_hist_commands();
+    /*verilator no_inline_task*/
+    int     low_bin = 5;  // cleared early in a clear
+    int     high_bin = 480;  // cleared late
+    int     first;
+    int     restart;
+    longint old_low;
+    longint old_high;
+    hist_run();
+    for (int n = 0; n < 1000; n++) begin
+      hist_sample((n % 2) ? low_bin : high_bin);
+      step();
+    end
+    set_idle();
+    repeat (8) step();
+    old_low = hist_count[low_bin];
+    old_high = hist_count[high_bin];
+
+    // HIST_RUN clears; the samples of bin 200 meanwhile are not taken
+    hist_counting = 0;
+    run_now = 1;
+    hist_sample(200);
+    step();
+    first = cycle;
+    repeat (HIST_RESTART_AT) begin
+      hist_sample(200);
+      step();
+    end
+    hist_read_clearing(high_bin, old_high, "first clear");
+    hist_read_clearing(low_bin, old_low, "first clear");
+
+    // A second HIST_RUN restarts the clear from bin 0, so the samples of bin 200 up to the end
+    // of the restarted clear, well after the first would have ended, are still not taken
+    run_now = 1;
+    hist_sample(200);
+    step();
+    restart = cycle;
+    repeat (HIST_RESTART_AT) begin
+      hist_sample(200);
+      step();
+    end
+    hist_read_clearing(high_bin, old_high, "restarted clear");
+    hist_read_clearing(low_bin, old_low, "restarted clear");
+    if (restart + HIST_BINS - HIST_CLEAR_MARGIN <= first + HIST_BINS + HIST_CLEAR_MARGIN)
+      fail("the restart is too close to the first HIST_RUN to tell the clears apart");
+    hist_clear_end(200, restart);
+    repeat (300) begin
+      hist_sample(300);
+      step();
+    end
+    hist_stop();
+    hist_compare_all();
+
+    // HIST_RUN and HIST_STOP on one cycle: the clear runs and counting follows
+    hist_counting = 0;
+    run_now = 1;
+    stop_now = 1;
+    hist_sample(77);
+    step();
+    first = cycle;
+    hist_clear_end(77, first);
+    repeat (300) begin
+      hist_sample(400);
+      step();
+    end
+    hist_stop();
+    hist_compare_all();
+    if (hist_count.exists(300) || !hist_count.exists(400) || hist_count[400] != 300)
+      fail("the model does not hold exactly the 300 samples of bin 400 at the end");
+  endtask
+
   task automatic test_snr(int window);
     /*verilator no_inline_task*/
     ctrl.snr_window = 4'(window);
@@ -751,6 +861,7 @@ module stg_monitor_tb;
       "hist_reads": test_hist_reads();
       "hist_saturate": test_hist_saturate();
       "hist_mode1": test_hist_mode1();
+      "hist_commands": test_hist_commands();
       "snr_windows": begin
         test_snr(2);
         test_snr(5);
