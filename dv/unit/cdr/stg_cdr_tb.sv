@@ -542,7 +542,18 @@ module stg_cdr_tb;
       waited++;
     end
     expect_that(u_cdr.u_freq.ramp_on, "gear_ramp: an escape ramp starts at the false zero");
-    wait_cycles(40);
+
+    // A second acquisition gear on the ramp's own tag, as only this bench can drive it: the
+    // product changes a gear by a flip, which ends the ramp. Slips are masked during the ramp, so
+    // the new frequency-aid step leaves the loop as it was, and the ramp goes on.
+    wait_cycles(8);
+    @(negedge clk_dsp);
+    if (bench_tag) set1.gear.faid_step = acquisition.gear.faid_step / 2;
+    else set0.gear.faid_step = acquisition.gear.faid_step / 2;
+    wait_cycles(4);
+    expect_that(u_cdr.u_freq.ramp_on, "gear_ramp: a gear change on the ramp's tag keeps the ramp");
+    wait_cycles(28);
+    expect_that(u_cdr.u_freq.ramp_on, "gear_ramp: the ramp is still on before the flip");
     @(negedge clk_dsp);
     set0 = tracking_set();
     bench_tag = 1'b0;
