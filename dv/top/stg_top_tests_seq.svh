@@ -8,7 +8,7 @@ localparam int SHORT_FFE = 4096;  // t_ffe where the test is not about the figur
 localparam int LOS_WAIT = 300;  // cycles without signal once WAIT_SIGNAL is seen
 localparam int DEAD_LINE_CYCLES = 20000;  // cycles in FAIL with no signal
 
-int seq_crossing = -1;  // DSP cycles after the CMD write before the model takes START
+int seq_crossing = -1;  // DSP edges after the CMD write before the model takes START
 int seq_target = -1;  // AGC target, the window mean of the nominal channel at the reset gain
 longint seq_signal_on = -1;  // cycle the signal was applied
 longint seq_irq_cycle = -1;  // cycle irq was first seen high since the last arm
@@ -149,7 +149,10 @@ task automatic seq_start(bit expect_error = 1'b0);
   apb.write(REG_CMD, 32'(1 << CMD_START), 4'hf, slverr);
   expect_that(slverr == expect_error, $sformatf("CMD START returned PSLVERR %0d", slverr));
   if (slverr) return;
-  if (seq_crossing < 0 && !$value$plusargs("seq_start_crossing=%d", seq_crossing)) seq_crossing = 2;
+  // The sequencer takes START on the fourth DSP edge after the write returns, which the state
+  // watch of the seq_exits tests measured. With two, the model left FAIL two edges early and held
+  // the loop on other blocks than the design did.
+  if (seq_crossing < 0 && !$value$plusargs("seq_start_crossing=%d", seq_crossing)) seq_crossing = 4;
   wait_cycles(seq_crossing);
   model.seq.start();
 endtask
