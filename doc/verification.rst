@@ -210,6 +210,19 @@ Corner cases
      - ``sr160_seq_los_sr``, ``lr160_seq_los_lr``, ``sr32_seq_los_sr``, ``lr32_seq_los_lr``
        (known failure)
      - ``c_seq_ffe_to_wait_signal``, ``c_seq_track_to_wait_signal``, ``c_irq_los_set``
+   * - every error exit of the sequencer: loss of signal in AGC, ACQUIRE, MLSE and
+       REACQUIRE, loss of lock in FFE and MLSE, the timers of ACQUIRE, MLSE, TRACK's commit
+       and REACQUIRE
+     - ``lr32_seq_exits_lr`` (known failure), ``sr32_seq_exits_sr`` (no MLSE)
+     - ``c_seq_<from>_to_<to>`` of these exits
+   * - a software commit written in WAIT_SIGNAL that waits through the whole first bring-up,
+       and commits of every kind in FAIL
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
+     - ``c_commit_waits_in_<state>``, ``c_commit_<kind>_in_fail``
+   * - a histogram readout during a clear, HIST_RUN during a clear, HIST_RUN and HIST_STOP
+       on one cycle
+     - ``mon32_hist_commands``
+     - ``c_hist_read_clearing``, ``c_hist_run_clearing``, ``c_hist_run_and_stop``
    * - a gear shift during a phase-code wrap at +200 ppm, and in the other direction
      - ``sr160_cdr_sr_wrap``, ``lr160_cdr_lr_wrap`` (+200 ppm); ``cdr_*32_gear_ramp``
      - ``c_cdr_gear_shift_wrap_up``, ``c_cdr_gear_shift_wrap_down``
@@ -250,7 +263,8 @@ Features
        ``c_commit_drain_apb_reset``
    * - commits against the sequencer: grant, wait, abort
      - ``ctl_*_seq_grant``, ``ctl_*_seq_abort``, ``ctl_*_seq_commit``,
-       ``*160_inservice_abort_*``, ``*160_inservice_order_*``, ``*160_seq_fail_*``
+       ``*160_inservice_abort_*``, ``*160_inservice_order_*``, ``*160_seq_fail_*``,
+       ``*32_seq_exits_*``
      - ``stg_seq_chk``; ``c_commit_waits_in_*``, ``c_commit_abort_*``,
        ``c_commit_seq_and_sw_same_cycle``, ``c_commit_<kind>_in_<state>``
    * - in-reset flags and handshakes, each reset alone
@@ -296,7 +310,7 @@ Features
      - ``stg_snr_chk``
    * - histogram, readout while counting
      - ``mon32_hist_back_to_back``, ``mon32_hist_reads``, ``mon32_hist_saturate``,
-       ``mon*_hist_mode1``, ``*32_mon_hist_*``, ``ctl_*_hist``
+       ``mon*_hist_mode1``, ``mon32_hist_commands``, ``*32_mon_hist_*``, ``ctl_*_hist``
      - ``stg_hist_chk``; ``c_hist_*``
    * - PRBS checker, every polynomial locking and losing lock
      - ``mon*_prbs7``, ``mon32_prbs15``, ``mon*_prbs31``, ``mon*_prbs_loss``,
@@ -304,7 +318,7 @@ Features
      - ``stg_prbs_chk``; ``c_prbs*``
    * - bring-up sequencer: every state and transition, loss of signal and of lock, fail
      - ``*_seq_bringup_*``, ``*_seq_los_*``, ``*_seq_fail_*``, ``*_seq_reset_*``,
-       ``*160_inservice_*``
+       ``*32_seq_exits_*``, ``*160_inservice_*``
      - ``stg_seq_chk``; ``c_seq_*``
 
 Design review
@@ -498,6 +512,13 @@ to ``VFLAGS`` (``make BUILD=build/cov VFLAGS=... build/cov/<bench>/V<top>``), ev
 built with coverage. A point hit in one variant counts as hit; the points of the LR-only
 blocks were counted in ``top_lr32``.
 
+The rows of the 26 points that no test of ``make test`` hit then were filled later from the
+coverage files of the tests added for them (``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``,
+``mon32_hist_commands`` and ``cdr_*32_gear_ramp``), each run alone. The other rows were not
+measured again. ``c_cdr_gear_shift_ramp`` needs a gear change on the ramp's own tag, which
+only the clock-recovery unit testbench can drive. In the product a gear changes with a flip,
+and the first block of the new tag ends the ramp.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 64
@@ -513,43 +534,43 @@ blocks were counted in ``top_lr32``.
    * - ``c_seq_wait_signal_to_fail``
      - ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr``, ``sr32_seq_abort_start_sr`` and 1 more
    * - ``c_seq_agc_to_wait_signal``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_seq_agc_to_acquire``
      - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
    * - ``c_seq_agc_to_reacquire``
      - ``sr32_seq_los_sr``
    * - ``c_seq_acquire_to_wait_signal``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_seq_acquire_to_ffe``
      - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
    * - ``c_seq_acquire_to_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_seq_ffe_to_wait_signal``
      - ``sr32_seq_los_sr``
    * - ``c_seq_ffe_to_acquire``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_seq_track_to_wait_signal``
      - ``sr32_seq_los_sr``
    * - ``c_seq_track_to_reacquire``
      - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``
    * - ``c_seq_track_to_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_seq_reacquire_to_wait_signal``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_seq_reacquire_to_track``
      - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_los_sr``
    * - ``c_seq_reacquire_to_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_seq_ffe_to_mlse``
      - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
    * - ``c_seq_mlse_to_wait_signal``
-     - not hit
+     - ``lr32_seq_exits_lr``
    * - ``c_seq_mlse_to_acquire``
-     - not hit
+     - ``lr32_seq_exits_lr``
    * - ``c_seq_mlse_to_track``
      - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
    * - ``c_seq_mlse_to_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``
    * - ``c_seq_ffe_to_track``
      - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_bringup_sr_0ppm`` and 3 more
    * - ``c_commit_coef_in_idle``
@@ -557,31 +578,31 @@ blocks were counted in ``top_lr32``.
    * - ``c_commit_coef_in_track``
      - ``sr32_inservice_abort_sr``
    * - ``c_commit_coef_in_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_shape_in_idle``
      - ``lr32_adapt_shape_lr``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 3 more
    * - ``c_commit_shape_in_track``
      - not hit
    * - ``c_commit_shape_in_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_gear_in_idle``
      - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 4 more
    * - ``c_commit_gear_in_track``
      - ``sr32_inservice_order_sr``
    * - ``c_commit_gear_in_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_manual_in_idle``
      - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 54 more
    * - ``c_commit_manual_in_track``
      - not hit
    * - ``c_commit_manual_in_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_loop_in_idle``
      - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_mlse_alpha_lr`` and 17 more
    * - ``c_commit_loop_in_track``
      - not hit
    * - ``c_commit_loop_in_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_seq_gear_in_acquire``
      - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
    * - ``c_commit_seq_gear_in_reacquire``
@@ -591,13 +612,13 @@ blocks were counted in ``top_lr32``.
    * - ``c_commit_seq_and_sw_same_cycle``
      - ``sr32_inservice_order_sr``
    * - ``c_commit_waits_in_wait_signal``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_waits_in_agc``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_waits_in_acquire``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_waits_in_ffe``
-     - not hit
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
    * - ``c_commit_waits_in_reacquire``
      - ``sr32_inservice_order_sr``
    * - ``c_commit_waits_in_track_commit``
@@ -613,17 +634,17 @@ blocks were counted in ``top_lr32``.
    * - ``c_commit_mlse_on_in_track``
      - not hit
    * - ``c_commit_mlse_on_in_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``
    * - ``c_commit_mlse_off_in_idle``
      - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_mlse_switch_lr`` and 1 more
    * - ``c_commit_mlse_off_in_track``
      - not hit
    * - ``c_commit_mlse_off_in_fail``
-     - not hit
+     - ``lr32_seq_exits_lr``
    * - ``c_commit_seq_mlse_on``
      - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
    * - ``c_commit_waits_in_mlse``
-     - not hit
+     - ``lr32_seq_exits_lr``
    * - ``c_commit_flip_pclk_stopped``
      - ``lr32_commits_lr``, ``sr32_commits_sr``
    * - ``c_commit_done_pclk_stopped``
@@ -737,7 +758,7 @@ blocks were counted in ``top_lr32``.
    * - ``c_cdr_gear_shift_wrap_down``
      - not hit
    * - ``c_cdr_gear_shift_ramp``
-     - not hit
+     - ``cdr_lr32_gear_ramp``, ``cdr_sr32_gear_ramp``
    * - ``c_hist_read_counting``
      - ``lr32_mon_hist_lr``, ``mon32_hist_reads``, ``sr32_mon_hist_sr``
    * - ``c_hist_read_same_bin``
@@ -747,15 +768,15 @@ blocks were counted in ``top_lr32``.
    * - ``c_hist_read_waits``
      - ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
    * - ``c_hist_read_clearing``
-     - not hit
+     - ``mon32_hist_commands``
    * - ``c_hist_deferred_merge``
      - ``mon32_hist_reads``
    * - ``c_hist_run_clearing``
-     - not hit
+     - ``mon32_hist_commands``
    * - ``c_hist_stop_clearing``
      - ``mon32_hist_mode1``
    * - ``c_hist_run_and_stop``
-     - not hit
+     - ``mon32_hist_commands``
    * - ``c_hist_full``
      - ``lr32_mon_hist_lr``, ``mon32_hist_saturate``, ``sr32_mon_hist_sr``
    * - ``c_prbs7_lock``
@@ -793,22 +814,10 @@ measured above.
 
    * - case
      - state
-   * - a software commit of each kind flipping in FAIL (``c_commit_<kind>_in_fail``)
-     - no test; ``*_seq_fail_*`` commit only the timers of CTRL in FAIL. The commit path
-       depends on the sequencer state only through the grant and the abort, which
-       ``*_seq_abort_start_*`` and ``stg_seq_chk`` cover
    * - a software commit of each kind flipping in TRACK
      - only ``*160_inservice_commits_*`` commit every kind in TRACK, and the 160-lane
        benches were not built with coverage. At 32 lanes that test fails its own rule that the
        reference window hold 50 errors, so it is not in the list at that size
-   * - a software commit written during the first bring-up
-     - no test waits in WAIT_SIGNAL, AGC, ACQUIRE, FFE or MLSE (``c_commit_waits_in_*``);
-       ``*_inservice_order_*`` wait in REACQUIRE and in TRACK before its commit
-   * - the error exits of the sequencer: loss of signal in AGC, ACQUIRE, MLSE and
-       REACQUIRE, loss of lock in FFE (SR) and MLSE, the timer of ACQUIRE (SR), MLSE,
-       TRACK's commit and REACQUIRE
-     - no test; the progress assertion ``a_timer_bound`` holds in every run and the ``seq``
-       proof covers the timers
    * - a gear shift on a phase-code wrap at -200 ppm (the wrap from 0 to 127)
      - no test. ``*160_cdr_*_wrap`` cover +200 ppm only and were not measured; at 32
        lanes no gear shift of that test lands on a wrap in its 48 tries
@@ -819,12 +828,6 @@ measured above.
      - no test
    * - the hold of adapted taps in REACQUIRE (design review DR-13)
      - not observed; the in-service abort tests freeze the adaptation engine
-   * - a histogram readout during a clear, HIST_RUN during a clear, HIST_RUN and HIST_STOP
-       on one cycle (``c_hist_read_clearing``, ``c_hist_run_clearing``,
-       ``c_hist_run_and_stop``)
-     - no test
-   * - the gear shift during an escape ramp (``c_cdr_gear_shift_ramp``)
-     - ``cdr_*32_gear_ramp`` drive it; the ``cdr`` bench was not built with coverage
    * - the 160-lane tests and the ``ser`` group
      - not run with coverage; their cover points are counted from the 32-lane benches only
    * - the formal rows

@@ -48,6 +48,7 @@ class stg_ref_seq;
 
   // State register, values during the cycle that the next step ends
   seq_state_e state;
+  seq_state_e previous;  // state left on the last transition
   longint entered;  // edge the state was entered on
   bit done;  // the commit of the present state is done
   bit trained;
@@ -88,6 +89,7 @@ class stg_ref_seq;
 
   function void reset();
     state = SEQ_IDLE;
+    previous = SEQ_IDLE;
     entered = 0;
     done = 1'b0;
     trained = 1'b0;
@@ -173,6 +175,7 @@ class stg_ref_seq;
       aborts++;
       abort_edge = at + 1;
     end
+    previous = state;
     state = next;
     entered = at;
     done = 1'b0;

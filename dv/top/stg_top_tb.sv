@@ -90,6 +90,7 @@ module stg_top_tb;
   logic                    core_flip;
   logic                    core_in_tag;
   coef_grp_t               core_coef;  // working set of the design, not of the model
+  set_t                    core_work_set;
   seq_state_e              core_seq_state;
 
   stg_apb_if apb (.pclk(pclk));
@@ -127,6 +128,8 @@ module stg_top_tb;
     assign core_in_tag = u_dut.u_core.in_tag;
     assign core_coef = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1.coef :
         u_dut.u_core.sets.set0.coef;
+    assign core_work_set = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1 :
+        u_dut.u_core.sets.set0;
     assign core_seq_state = u_dut.u_core.seq_state;
   end else begin : g_sr
     stg_pam4rx_sr #(
@@ -161,6 +164,8 @@ module stg_top_tb;
     assign core_in_tag = u_dut.u_core.in_tag;
     assign core_coef = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1.coef :
         u_dut.u_core.sets.set0.coef;
+    assign core_work_set = u_dut.u_core.sets.work_tag ? u_dut.u_core.sets.set1 :
+        u_dut.u_core.sets.set0;
     assign core_seq_state = u_dut.u_core.seq_state;
   end
 
@@ -504,6 +509,7 @@ module stg_top_tb;
   `include "stg_top_tests_mlse.svh"
   `include "stg_top_tests_inservice.svh"
   `include "stg_top_tests_seq.svh"
+  `include "stg_top_tests_seq_exits.svh"
   `include "stg_top_tests_track_noise.svh"
 
   // RUN
@@ -517,6 +523,7 @@ module stg_top_tb;
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_seq_test(test_name, found);
+    if (!found) run_seq_exit_test(test_name, found);
     if (!found) run_inservice_test(test_name, found);
     if (!found) run_track_noise_test(test_name, found);
     if (!found) run_test(test_name);
