@@ -1832,7 +1832,7 @@ path. It never writes a set directly.
      - 1
      - 0
      - no
-     - TRACK when its commit is done, FAIL after ``t_track`` cycles
+     - TRACK on the edge after its commit is done, FAIL after ``t_track`` cycles
    * - TRACK
      - 6
      - 1
@@ -1879,7 +1879,8 @@ Three states commit on entry, each with one request on the sequencer port:
 * TRACK: GEAR with ``gear_trk`` of CTRL.
 
 ACQUIRE and REACQUIRE look for lock only after their commit is done, and their timer
-includes the commit. TRACK is reached, and bring-up complete, when its commit is done;
+includes the commit. MLSE, like them, moves on from the edge after the one at which its
+commit is done. TRACK is reached, and bring-up complete, when its commit is done;
 until then the TRACK row's grant does not apply and the commit wait is bounded by
 ``t_track``, expiring to FAIL. A request is held until ``seq_done`` and is low for at
 least one cycle before the next. A request raised before a loss of signal or of lock is

@@ -215,9 +215,9 @@ class stg_ref_seq;
       released_edge = at;
     end
 
-    // Next state: loss of signal, then loss of lock, then the state's own progress. ACQUIRE and
-    // REACQUIRE look at lock only after the edge at which their commit is done, so a lock that is
-    // already high moves them on one edge later.
+    // Next state: loss of signal, then loss of lock, then the state's own progress. ACQUIRE,
+    // REACQUIRE and MLSE move on only after the edge at which their commit is done, so a lock that
+    // is already high moves ACQUIRE and REACQUIRE on one edge later, and MLSE leaves one edge later.
     next = state;
     if (seq_watches_signal(state) && !signal_detect) begin
       next = SEQ_WAIT_SIGNAL;
@@ -241,7 +241,7 @@ class stg_ref_seq;
           if (count >= longint'(ctrl.t_ffe)) next = (variant == VARIANT_LR) ? SEQ_MLSE : SEQ_TRACK;
         end
         SEQ_MLSE: begin
-          if (finished) next = SEQ_TRACK;
+          if (done) next = SEQ_TRACK;
           else if (count >= longint'(ctrl.t_track)) next = SEQ_FAIL;
         end
         SEQ_TRACK: if (!finished && count >= longint'(ctrl.t_track)) next = SEQ_FAIL;
