@@ -2,7 +2,11 @@
 # Each entry is a proof file and its task, if it has several. Every proof runs in its own
 # folder under $(BUILD)/formal. The target fails on any status but PASS, except a FAIL of a
 # proof that dv/known_failures.list names as formal_<name>.
-FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc cdr_loop decode:lr decode:sr
+# The ffe and slicer tasks are k-induction proofs. The mlse task is a bounded check of depth
+# 16: its longest sequence is the reset, the three blocks of a window and the 12 cycles to
+# the output, which its first check at step 15 covers (see README.rst, Formal proofs).
+FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 \
+	ffe:sr16 slicer mlse
 
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby

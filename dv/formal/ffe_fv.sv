@@ -1,0 +1,136 @@
+// FFE window select against the buffer rule: block b is presented when block b + B arrives.
+module ffe_fv
+  import stg_pkg::*;
+#(
+    parameter bit SHORT_REACH = 1'b0,
+    parameter int unsigned LANES = 16
+) (
+    input logic                           clk_dsp,
+    input logic                           rst_dsp_n,
+    input logic                           in_valid,
+    input logic                           in_tag,
+    input logic [LANES-1:0][SAMPLE_W-1:0] in_data,
+    input set_t                           set0,
+    input set_t                           set1,
+    input logic                           work_tag
+);
+  localparam variant_e VARIANT = SHORT_REACH ? VARIANT_SR : VARIANT_LR;
+  localparam int unsigned NT = ntaps(VARIANT);
+  localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
+  localparam int unsigned DEPTH = 2 * SPAN;  // block b - B, block b + B being the input
+  localparam int unsigned WINDOW = LANES + NT - 1;
+  localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
+  localparam int unsigned SAMPLES = (DEPTH + 1) * LANES;
+
+  typedef coef_t [NT-1:0] taps_t;
+
+  logic  [     WINDOW-1:0][SAMPLE_W-1:0] window;
+  coef_t [LANE_GROUPS-1:0][      NT-1:0] coef;
+  logic                                  block_valid;
+  logic                                  block_tag;
+
+  stg_ffe_window_flat #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_window (
+      .clk_dsp    (clk_dsp),
+      .rst_dsp_n  (rst_dsp_n),
+      .in_valid   (in_valid),
+      .in_tag     (in_tag),
+      .in_data    (in_data),
+      .set0       (set0),
+      .set1       (set1),
+      .work_tag   (work_tag),
+      .window     (window),
+      .coef       (coef),
+      .block_valid(block_valid),
+      .block_tag  (block_tag)
+  );
+
+  // ENVIRONMENT
+  // The main cursor and the tap count stay in their ranges. Taps, cursor and count may all
+  // change on every cycle, since the window must read each of them once, on its edge.
+  logic init_q = 1'b1;
+
+  function automatic logic shape_legal(shape_grp_t shape);
+    return shape.ntaps != '0 && int'(shape.ntaps) <= NT && int'(shape.main) < NT;
+  endfunction
+
+  always_ff @(posedge clk_dsp) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_dsp_n);
+    assume (shape_legal(set0.shape) && shape_legal(set1.shape));
+  end
+
+  // INPUT HISTORY
+  // Index d holds the input of d cycles ago, index 0 the input itself
+  logic       [DEPTH:1]                          valid_h;
+  logic       [DEPTH:1]                          tag_h;
+  logic       [DEPTH:1][LANES-1:0][SAMPLE_W-1:0] data_h;
+  taps_t                                         taps0_q;
+  taps_t                                         taps1_q;
+  shape_grp_t                                    shape0_q;
+  shape_grp_t                                    shape1_q;
+  logic       [    7:0]                          run_q = '0;  // cycles out of reset, saturating
+  logic       [DEPTH:0]                          valid_line;
+  logic       [DEPTH:0]                          tag_line;
+  logic       [DEPTH:0][LANES-1:0][SAMPLE_W-1:0] data_line;
+
+  assign valid_line = {valid_h, in_valid};
+  assign tag_line   = {tag_h, in_tag};
+  assign data_line  = {data_h, in_data};
+
+  always_ff @(posedge clk_dsp) begin
+    valid_h  <= valid_line[DEPTH-1:0];
+    tag_h    <= tag_line[DEPTH-1:0];
+    data_h   <= data_line[DEPTH-1:0];
+    taps0_q  <= set0.coef.ffe[NT-1:0];
+    taps1_q  <= set1.coef.ffe[NT-1:0];
+    shape0_q <= set0.shape;
+    shape1_q <= set1.shape;
+    if (!rst_dsp_n) run_q <= '0;
+    else if (run_q != '1) run_q <= run_q + 1'b1;
+  end
+
+  // REFERENCE
+  // Block b entered SPAN cycles ago. Its window starts M samples after the oldest of the NT - 1
+  // samples before it, and its taps and SHAPE are those of its set on the edge at which block
+  // b + B - 1 entered, which was the last edge.
+  logic                                   valid_ref;
+  logic       [ WINDOW-1:0][SAMPLE_W-1:0] window_ref;
+  taps_t                                  coef_ref;
+  logic       [SAMPLES-1:0][SAMPLE_W-1:0] samples;
+  shape_grp_t                             shape;
+  taps_t                                  taps;
+
+  always_comb begin
+    int position;
+
+    valid_ref = &valid_line;
+    for (int block = 0; block <= DEPTH; block++) begin
+      samples[block*LANES+:LANES] = data_line[DEPTH-block];
+    end
+    shape = tag_line[SPAN] ? shape1_q : shape0_q;
+    taps  = tag_line[SPAN] ? taps1_q : taps0_q;
+    for (int index = 0; index < WINDOW; index++) begin
+      position = SPAN * LANES - (NT - 1) + index + int'(shape.main);
+      window_ref[index] = samples[position];
+    end
+    for (int tap = 0; tap < NT; tap++) begin
+      coef_ref[tap] = (tap < int'(shape.ntaps)) ? taps[tap] : '0;
+    end
+  end
+
+  // PROPERTIES
+  // Once every block the reference reads entered after the reset. Every lane group holds its
+  // own copy of the taps.
+  always_comb begin
+    if (rst_dsp_n && run_q > 8'(DEPTH)) begin
+      a_valid : assert (block_valid == valid_ref);
+      a_tag : assert (block_tag == tag_line[SPAN]);
+      a_window : assert (window == window_ref);
+      a_coef : assert (coef == {LANE_GROUPS{coef_ref}});
+    end
+  end
+endmodule

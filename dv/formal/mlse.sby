@@ -1,0 +1,34 @@
+[options]
+mode bmc
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang stg_pkg.sv stg_blk_if.sv stg_set_if.sv stg_mlse_pkg.sv stg_mlse_argmin4.sv stg_mlse_backward.sv stg_mlse_branch.sv stg_mlse_decide.sv stg_mlse_forward.sv stg_mlse_line.sv stg_mlse_matvec.sv stg_mlse_metrics.sv stg_mlse_min4.sv stg_mlse_minplus.sv stg_mlse_path.sv stg_mlse_rank.sv stg_mlse_survivor.sv stg_mlse_tree.sv stg_mlse_vecmat.sv stg_mlse.sv stg_mlse_flat.sv mlse_fv.sv --top mlse_fv
+prep -top mlse_fv
+
+[files]
+rtl/pkg/stg_pkg.sv
+rtl/if/stg_blk_if.sv
+rtl/if/stg_set_if.sv
+rtl/mlse/stg_mlse_pkg.sv
+rtl/mlse/stg_mlse_argmin4.sv
+rtl/mlse/stg_mlse_backward.sv
+rtl/mlse/stg_mlse_branch.sv
+rtl/mlse/stg_mlse_decide.sv
+rtl/mlse/stg_mlse_forward.sv
+rtl/mlse/stg_mlse_line.sv
+rtl/mlse/stg_mlse_matvec.sv
+rtl/mlse/stg_mlse_metrics.sv
+rtl/mlse/stg_mlse_min4.sv
+rtl/mlse/stg_mlse_minplus.sv
+rtl/mlse/stg_mlse_path.sv
+rtl/mlse/stg_mlse_rank.sv
+rtl/mlse/stg_mlse_survivor.sv
+rtl/mlse/stg_mlse_tree.sv
+rtl/mlse/stg_mlse_vecmat.sv
+rtl/mlse/stg_mlse.sv
+dv/formal/stg_mlse_flat.sv
+dv/formal/mlse_fv.sv
