@@ -13,14 +13,18 @@ module stg_ffe_chk
     input logic rst_dsp_n,
     input logic in_valid,
     input logic in_tag,
+    input logic [LANES-1:0][SAMPLE_W-1:0] in_data,
     input coef_t [NT-1:0] set0_taps,
     input coef_t [NT-1:0] set1_taps,
     input logic [NTAPS_W-1:0] set0_ntaps,
     input logic [NTAPS_W-1:0] set1_ntaps,
     input logic [SELECT_W-1:0] set0_main,
     input logic [SELECT_W-1:0] set1_main,
+    input shape_grp_t set0_shape,
+    input shape_grp_t set1_shape,
     input logic out_valid,
     input logic out_tag,
+    input y_t [LANES-1:0] out_data,
     input logic [LANE_GROUPS-1:0][SELECT_W-1:0] main,  // select copies of the multiply stage
     input coef_t [LANE_GROUPS-1:0][NT-1:0] coef  // tap copies of the multiply stage
 );
@@ -29,6 +33,7 @@ module stg_ffe_chk
   localparam int unsigned LATENCY = lat_ffe(VARIANT, LANES);
   localparam int unsigned DEPTH = LATENCY + SPAN;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned READ = LATENCY - SPAN + 1;  // edge at which block b + B - 1 entered
 
   typedef coef_t [NT-1:0] taps_t;
 
@@ -40,11 +45,18 @@ module stg_ffe_chk
     return masked;
   endfunction
 
+  function automatic logic shape_legal(shape_grp_t shape);
+    return shape.ntaps != '0 && int'(shape.ntaps) <= NT && int'(shape.main) < NT;
+  endfunction
+
   // INPUT HISTORY
   // Entry d holds the input sampled d edges ago.
   logic [DEPTH:1] valid_hist;
   logic [DEPTH:1] tag_hist;
   logic [DEPTH:1][SELECT_W-1:0] main_hist;
+  logic [DEPTH:1][LANES-1:0][SAMPLE_W-1:0] data_hist;
+  taps_t [READ:1] read_taps_hist;  // taps read for the block entering the window
+  logic [DEPTH:1] legal_hist;  // main cursor and tap count of the block's set in range
   logic [COUNT_W-1:0] clean_edges;  // edges since reset, saturating at DEPTH
   taps_t taps0;
   taps_t taps1;
@@ -61,6 +73,9 @@ module stg_ffe_chk
     valid_hist <= {valid_hist[DEPTH-1:1], in_valid & rst_dsp_n};
     tag_hist <= {tag_hist[DEPTH-1:1], in_tag};
     main_hist <= {main_hist[DEPTH-1:1], in_tag ? set1_main : set0_main};
+    data_hist <= {data_hist[DEPTH-1:1], in_data};
+    legal_hist <= {legal_hist[DEPTH-1:1], shape_legal(in_tag ? set1_shape : set0_shape)};
+    read_taps_hist <= {read_taps_hist[READ-1:1], tag_line[SPAN-1] ? taps1 : taps0};
     taps0_q <= taps0;
     taps1_q <= taps1;
     captured_taps <= tag_line[SPAN-1] ? taps1 : taps0;
@@ -122,6 +137,40 @@ module stg_ffe_chk
       $error("FFE taps of lane group %0d not taken from the set named by the block's tag", group);
   end
 
+  // DATA LATENCY
+  // Lane k of output block b is the tap formula over blocks b - B .. b + B, with the taps of
+  // b's set read on the edge at which block b + B - 1 entered. This holds for every main
+  // cursor and tap count in range, so the latency does not depend on them.
+  localparam int unsigned SAMPLES = (2 * SPAN + 1) * LANES;
+
+  logic [SAMPLES-1:0][SAMPLE_W-1:0] window_samples;
+  y_t [LANES-1:0] expected_data;
+
+  always_comb begin
+    int acc;
+    int rounded;
+    int position;
+    for (int block = 0; block <= 2 * SPAN; block++) begin
+      window_samples[block*LANES+:LANES] = data_hist[DEPTH-block];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      acc = 0;
+      for (int tap = 0; tap < NT; tap++) begin
+        position = SPAN * LANES + lane + int'(main_hist[LATENCY]) - tap;
+        acc += int'(read_taps_hist[READ][tap]) * int'(signed'(window_samples[position]));
+      end
+      rounded = (acc + (1 << (FFE_SHIFT - 1))) >>> FFE_SHIFT;
+      if (rounded > 127) rounded = 127;
+      if (rounded < -128) rounded = -128;
+      expected_data[lane] = y_t'(rounded);
+    end
+  end
+
+  a_data_latency :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      span_clean && out_valid && legal_hist[LATENCY] |-> out_data == expected_data)
+  else $error("FFE output block differs from the tap formula of the block LATENCY cycles ago");
+
 endmodule
 
 bind stg_ffe stg_ffe_chk #(
@@ -132,14 +181,18 @@ bind stg_ffe stg_ffe_chk #(
     .rst_dsp_n(rst_dsp_n),
     .in_valid(in_blk.valid),
     .in_tag(in_blk.tag),
+    .in_data(in_blk.data),
     .set0_taps(sets.set0.coef.ffe[NT-1:0]),
     .set1_taps(sets.set1.coef.ffe[NT-1:0]),
     .set0_ntaps(sets.set0.shape.ntaps),
     .set1_ntaps(sets.set1.shape.ntaps),
     .set0_main(sets.set0.shape.main[$clog2(NT)-1:0]),
     .set1_main(sets.set1.shape.main[$clog2(NT)-1:0]),
+    .set0_shape(sets.set0.shape),
+    .set1_shape(sets.set1.shape),
     .out_valid(out_blk.valid),
     .out_tag(out_blk.tag),
+    .out_data(out_blk.data),
     .main(u_window.main_q),
     .coef(coef)
 );

@@ -9,6 +9,9 @@ module stg_mlse_chk
     input logic rst_dsp_n,
     input logic in_valid,
     input logic in_tag,
+    input y_t [LANES-1:0] in_data,
+    input coef_grp_t set0_coef,
+    input coef_grp_t set1_coef,
     input logic [7:0] threshold,  // mlse_rel_thr of the block in the decision stage
     input logic out_valid,
     input logic out_tag,
@@ -169,6 +172,130 @@ module stg_mlse_chk
     end
   end
 
+  // DECISIONS OF THE BLOCK LAT_MLSE CYCLES AGO
+  // Output block b is decided from FFE blocks b - 1, b and b + 1 by the window rule, with the
+  // references of block b's set read when block b entered.
+  localparam int unsigned METRIC_MAX = (1 << BM_W) - 1;
+
+  typedef int unsigned vector_t[STATES];
+
+  y_t [DEPTH:1][LANES-1:0] data_history;
+  coef_grp_t [LAT_MLSE:1] coef_history;
+  logic [LANES-1:0][2:0] expected_data;
+
+  always_ff @(posedge clk_dsp) begin
+    data_history <= {data_history[DEPTH-1:1], in_data};
+    coef_history <= {coef_history[LAT_MLSE-1:1], in_tag ? set1_coef : set0_coef};
+  end
+
+  function automatic int unsigned branch(coef_grp_t coef, y_t y, int s, int t);
+    int reference;
+    int distance;
+    reference = int'(coef.level[t]) + ((int'(coef.feedback) * int'(coef.level[s]) + 64) >>> 7);
+    distance  = int'(y) - reference;
+    if (distance < 0) distance = -distance;
+    return (distance > METRIC_MAX) ? METRIC_MAX : distance;
+  endfunction
+
+  always_comb begin
+    y_t samples[3*LANES];
+    coef_grp_t coef;
+    vector_t forward[SUB_BLOCK];
+    vector_t backward[SUB_BLOCK];
+    vector_t metric;
+    vector_t next;
+    int unsigned best;
+    int unsigned second;
+    int unsigned cost;
+    int start;
+    int core;
+    int decision;
+    int previous;
+
+    // Every local is set first, or the lint infers latches for them
+    forward = '{default: '{default: 0}};
+    backward = '{default: '{default: 0}};
+    metric = '{default: 0};
+    next = '{default: 0};
+    best = 0;
+    second = 0;
+    cost = 0;
+    decision = 0;
+    previous = 0;
+    for (int block = 0; block < 3; block++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        samples[block*LANES+lane] = data_history[DEPTH-block][lane];
+      end
+    end
+    coef = coef_history[LAT_MLSE];
+    expected_data = '0;
+    for (int sub = 0; sub < SUBS; sub++) begin
+      core  = LANES + sub * SUB_BLOCK;
+      start = core - SUB_BLOCK;
+
+      // Forward metrics from the warm-up through the core
+      for (int t = 0; t < STATES; t++) metric[t] = 0;
+      for (int n = start; n < core + SUB_BLOCK; n++) begin
+        for (int t = 0; t < STATES; t++) begin
+          next[t] = '1;
+          for (int s = 0; s < STATES; s++) begin
+            cost = metric[s] + branch(coef, samples[n], s, t);
+            if (cost < next[t]) next[t] = cost;
+          end
+        end
+        metric = next;
+        if (n >= core) forward[n-core] = metric;
+      end
+
+      // Backward metrics from the end of the lookahead down to the core
+      for (int t = 0; t < STATES; t++) metric[t] = 0;
+      for (int n = core + 2 * SUB_BLOCK - 2; n >= core; n--) begin
+        for (int s = 0; s < STATES; s++) begin
+          next[s] = '1;
+          for (int t = 0; t < STATES; t++) begin
+            cost = branch(coef, samples[n+1], s, t) + metric[t];
+            if (cost < next[s]) next[s] = cost;
+          end
+        end
+        metric = next;
+        if (n < core + SUB_BLOCK) backward[n-core] = metric;
+      end
+
+      // Decisions along one path and the spread of every score
+      previous = 0;
+      for (int k = 0; k < SUB_BLOCK; k++) begin
+        decision = 0;
+        best = '1;
+        for (int t = 0; t < STATES; t++) begin
+          cost = (k == 0) ? forward[k][t] + backward[k][t] :
+              branch(coef, samples[core+k], previous, t) + backward[k][t];
+          if (cost < best) begin
+            best = cost;
+            decision = t;
+          end
+        end
+        best   = '1;
+        second = '1;
+        for (int t = 0; t < STATES; t++) begin
+          cost = forward[k][t] + backward[k][t];
+          if (cost < best) begin
+            second = best;
+            best   = cost;
+          end else if (cost < second) begin
+            second = cost;
+          end
+        end
+        expected_data[sub*SUB_BLOCK+k] = {second - best < int'(coef.mlse_rel_thr), 2'(decision)};
+        previous = decision;
+      end
+    end
+  end
+
+  a_decision_latency :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > DEPTH) && out_valid |-> out_data == expected_data)
+  else $error("MLSE output block differs from the decisions of the block LAT_MLSE cycles ago");
+
 endmodule
 
 bind stg_mlse stg_mlse_chk #(
@@ -179,6 +306,9 @@ bind stg_mlse stg_mlse_chk #(
     .rst_dsp_n(rst_dsp_n),
     .in_valid(in_blk.valid),
     .in_tag(in_blk.tag),
+    .in_data(in_blk.data),
+    .set0_coef(sets.set0.coef),
+    .set1_coef(sets.set1.coef),
     .threshold(threshold[DECIDE_STAGE]),
     .out_valid(out_blk.valid),
     .out_tag(out_blk.tag),
