@@ -83,7 +83,9 @@ Targets
      - LR at most 28, SR at most 14 cycles
      - ``make test``: ``lr16_latency_lr``, ``lr32_latency_lr``, ``lr160_latency_lr``,
        ``sr32_latency_sr``, ``sr160_latency_sr`` (every mode is swept and committed)
-     - ``a_tag_latency`` (trim, slicer, MLSE), ``a_mlse_tag`` (decode)
+     - ``a_tag_latency`` (trim, slicer, MLSE), ``a_mlse_tag`` (decode),
+       ``a_data_latency`` (FFE), ``a_decision_rule`` (slicer), ``a_decision_latency``
+       (MLSE); ``make formal``: ``decode_*``, ``ffe_*``, ``slicer``, ``mlse``
    * - loop latency, ``adc_data`` to ``pi_code``
      - at most 20 cycles
      - the same tests
@@ -153,8 +155,8 @@ Formal
 ------
 
 The proofs run with SymbiYosys under ``make formal``, one row per proof and task. The proof
-files (``dv/formal/*.sby`` and their ``*_fv.sv`` harnesses) and the target are not in this
-tree yet, so no status is given here.
+files are ``dv/formal/*.sby`` with their ``*_fv.sv`` harnesses, and README.rst, Formal
+proofs, gives the kind, depth and status of each.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +174,15 @@ tree yet, so no status is given here.
        cycles back, with precoding and the order options
      - ``decode_lr``, ``decode_sr``
      - ``a_valid``, ``a_data``, ``a_reliability``
+   * - equal path latency: the FFE window presents every block on the same cycle for every
+       main cursor and tap count, with the taps of its set read on one edge
+     - ``ffe_lr16``, ``ffe_lr32``, ``ffe_sr16``
+     - ``a_valid``, ``a_tag``, ``a_window``, ``a_coef``
+   * - equal path latency: the slicer decides every sample LAT_SLICER cycles after it
+       entered, and the MLSE a marked block LAT_MLSE cycles after it entered (bounded)
+     - ``slicer``, ``mlse``
+     - ``a_valid``, ``a_tag``, ``a_sym``, ``a_err``, ``a_flag`` (slicer), ``a_valid``,
+       ``a_tag``, ``a_data`` (MLSE)
    * - phase-code step bound for any detector input, gear and ramp
      - ``cdr_loop``
      - ``a_step_bound``, ``a_manual_step``, ``a_pi_code``
@@ -183,8 +194,9 @@ tree yet, so no status is given here.
      - ``cdc_handshake``, ``cdc_done_served``
      - ``a_req_rise_ready``, ``a_ack_rise_ready``, ``a_ack_once``, ``a_clear_once``
 
-The equal latency of the input, trim and FFE stages is not proved; the latency tests sweep
-every mode in simulation.
+The input register and the trim are not proved. The MLSE check is bounded at depth 16 and
+covers noiseless blocks only, and the FFE proof covers the window select, not the multiply
+lanes behind it, which have no mode input. The latency tests sweep every mode in simulation.
 
 Corner cases
 ------------
@@ -827,5 +839,6 @@ measured above.
      - ``cdr_*32_gear_ramp`` drive it; the ``cdr`` bench was not built with coverage
    * - the 160-lane tests and the ``ser`` group
      - not run with coverage; their cover points are counted from the 32-lane benches only
-   * - the formal rows
-     - not in this tree, see Formal
+   * - the MLSE latency on noisy blocks, and later than 15 cycles after a reset
+     - simulation only (``a_decision_latency``); the ``mlse`` check is bounded and its
+       blocks are noiseless
