@@ -98,6 +98,34 @@ test-$(1): $(call group_results,$(filter $(1):%,$(TEST_LINES)))
 endef
 $(foreach group,$(TEST_GROUPS),$(eval $(call test_group,$(group))))
 
+# LR SYMBOL ERROR RATE ON THE CHANNELS OF OTHER LOSS (outside CI)
+SER_CHANNELS_LIST := dv/ser_channels.list
+SER_CHANNEL_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" $$2 ":" $$3}' $(SER_CHANNELS_LIST))
+
+define ser_channel_rule
+$(BUILD)/results/$(1): $(BUILD)/$(2) FORCE
+	@BUILD=$(BUILD) TEST_LIST=$(SER_CHANNELS_LIST) dv/run_tests.sh --one $(1)
+endef
+$(foreach line,$(SER_CHANNEL_LINES),$(eval $(call ser_channel_rule,$(call test_field,2,$(line)),$(call test_field,3,$(line)))))
+
+.PHONY: ser-channels
+ser-channels: $(call group_results,$(SER_CHANNEL_LINES))
+	@BUILD=$(BUILD) TEST_LIST=$(SER_CHANNELS_LIST) dv/run_tests.sh --summary all
+
+# S-CURVE AND EYE SWEEPS of the clock-recovery bench with the preset taps (outside CI), each
+# channel scaled by the gain that the AGC would apply, in whole VGA steps
+SWEEP_RUNS := lr:lr:0 lr:lr_24db:-1.0 lr:lr_32db:1.5 sr:sr:0 sr:sr_9db:-1.75 sr:sr_15db:1.5
+
+.PHONY: sweep
+sweep: $(BUILD)/cdr_lr32/Vstg_cdr_tb $(BUILD)/cdr_sr32/Vstg_cdr_tb
+	@mkdir -p $(BUILD)/sweep
+	@for run in $(SWEEP_RUNS); do \
+	  set -- $$(echo $$run | tr : ' '); \
+	  $(BUILD)/cdr_$${1}32/Vstg_cdr_tb +TEST=sweep +pulse=dv/tests/cases/pulse_$$2.txt \
+	    +channel_gain_db=$$3 > $(BUILD)/sweep/$$2.log 2>&1 || { tail -5 $(BUILD)/sweep/$$2.log; exit 1; }; \
+	done
+	python3 dv/scripts/scurve_zeros.py $(foreach run,$(SWEEP_RUNS),$(BUILD)/sweep/$(word 2,$(subst :, ,$(run))).log)
+
 .PHONY: FORCE
 FORCE:
 

@@ -977,58 +977,6 @@ the SR false zeros at ``eye_thr`` 16 (6.9 lanes, 110). These figures come from t
 at the eye centre and the sweep, and the closing probabilities from the binomial law; the
 closed-loop figures are those of the clock-recovery unit tests.
 
-The last four rows keep the preset taps of the nominal channels (28 dB in LR, 12 dB in SR)
-on channels of the same profile and CTLE with less and more loss
-(``dv/tests/cases/pulse_lr_24db.txt`` and so on). Each channel is scaled with the
-testbench's ``+channel_gain_db`` so that the mean ``|x_t|`` at the eye equals that of the
-nominal channel, as the AGC would leave it, in whole VGA steps; the gain is given in the
-row. The residual ISI of the preset puts ``|e|`` above 12 on a few lanes of most blocks at
-every code, so the eye never reads ``c`` = 0 over a sweep step, although the mean ``c`` at
-the eye zero (1.0 to 2.3) stays well below that of the false zeros. The eye zero moves by
-up to 22.5 codes (SR at 9 dB), and in LR the false zeros near code 0 disappear. Without the gain, the 32 dB LR
-channel has no zero at all.
-
-At ``eye_thr`` = 12 these channels do not acquire. The eye then flickers between open and
-closed at the eye itself, the run classifier counts slips that did not happen, and the
-frequency aid drives ``f`` away. The table gives ``acquire_0ppm`` of the clock-recovery unit
-testbench at 32 lanes and no noise (8 start codes, 3,000 error-free cycles after lock) with
-``+pulse``, ``+channel_gain_db``, ``+eye_centre`` at the eye zero of the sweep and
-``+eye_thr``. A count is the number of start codes that lock within 8,192 cycles.
-
-.. list-table:: Acquisition from 8 start codes at 0 ppm with the preset taps
-   :header-rows: 1
-
-   * - channel
-     - ``eye_thr`` 12
-     - 16
-     - 20
-   * - SR at 9 dB
-     - 4, none of which held for 3,000 cycles
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 4,059)
-   * - SR at 12 dB (nominal)
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 4,078)
-   * - SR at 15 dB
-     - 1, 16 codes from the eye, with 12,330 symbol errors after it
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 4,059)
-   * - LR at 24 dB
-     - 2, with about 9,440 symbol errors after each
-     - 8 (worst 7,151); from 4 codes one early slip is counted about 2,000 cycles after
-       lock, ends it and comes with 20 symbol errors
-     - 8, pass (worst 5,103)
-   * - LR at 28 dB (nominal)
-     - 8, pass (worst 4,079)
-     - 8, pass (worst 4,079)
-     - 8, pass (worst 6,108)
-   * - LR at 32 dB
-     - 0 (3 after 13,244 to 13,295 cycles)
-     - 8 (worst 4,079), 19 to 24 symbol errors in the 95,904 symbols after each lock
-     - 6 of 8; from code 0 lock on a false zero 50 codes from the eye, from code 112 after
-       10,204 cycles
-
 Adaptation
 ----------
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs the tests of dv/tests.list whose group or name is given, in parallel, and prints the totals.
+# Runs the tests of dv/tests.list (or of TEST_LIST) whose group or name is given, in parallel, and
+# prints the totals.
 #   dv/run_tests.sh SELECTION...            run the selection, then the totals
 #   dv/run_tests.sh --one NAME              run one test and keep its result line
 #   dv/run_tests.sh --summary SELECTION...  totals from the kept result lines
@@ -7,7 +8,7 @@
 set -u
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
-list=dv/tests.list
+list=${TEST_LIST:-dv/tests.list}
 mkdir -p "$build/logs" "$build/results" "$build/coverage" "$build/times"
 
 # Lines "name binary arguments" of the selected tests, largest binary first

@@ -190,13 +190,14 @@ endtask
 
 // STIMULUS
 
-// Transmitter, channel, PI and ADC for the taps file of the build's variant
-task automatic make_channel(stg_taps_file taps, pattern_e pattern, bit precode);
+// Transmitter, channel, PI and ADC for the taps file of the build's variant. The line is the
+// channel of +pulse unless the nominal one is asked for; the taps stay those of the taps file.
+task automatic make_channel(stg_taps_file taps, pattern_e pattern, bit precode,
+                            bit nominal = 1'b0);
   /*verilator no_inline_task*/
-  string variant = (VARIANT == VARIANT_LR) ? "lr" : "sr";
   tx = new(pattern, seed, precode);
   tx.set_fir(taps.tx_fir, taps.tx_main);
-  channel = new(tx, {cases_dir(), "/pulse_", variant, ".txt"}, seed + 1);
+  channel = new(tx, pulse_table(nominal), seed + 1);
   pi = new(PI_LATENCY);
   adc = new(channel, pi, seed + 2);
   sink = new(tx);
@@ -209,6 +210,12 @@ function automatic string cases_dir();
   string path;
   if (!$value$plusargs("cases_dir=%s", path)) path = "dv/tests/cases";
   return path;
+endfunction
+
+function automatic string pulse_table(bit nominal);
+  string path;
+  if (!nominal && $value$plusargs("pulse=%s", path)) return path;
+  return {cases_dir(), (VARIANT == VARIANT_LR) ? "/pulse_lr.txt" : "/pulse_sr.txt"};
 endfunction
 
 function automatic stg_taps_file load_taps();

@@ -504,6 +504,7 @@ module stg_top_tb;
   `include "stg_top_tests_mlse.svh"
   `include "stg_top_tests_inservice.svh"
   `include "stg_top_tests_seq.svh"
+  `include "stg_top_tests_channels.svh"
   `include "stg_top_tests_track_noise.svh"
 
   // RUN
@@ -517,6 +518,7 @@ module stg_top_tb;
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_seq_test(test_name, found);
+    if (!found) run_channel_test(test_name, found);
     if (!found) run_inservice_test(test_name, found);
     if (!found) run_track_noise_test(test_name, found);
     if (!found) run_test(test_name);

@@ -87,12 +87,13 @@ function automatic logic [31:0] seq_timer_word(int low, int high);
   return {16'(high), 16'(low)};
 endfunction
 
-// Mean of the AGC measure at the reset gain, the channel at the eye centre in manual mode
+// Mean of the AGC measure at the reset gain, the nominal channel at the eye centre in manual mode,
+// which is also the target on a channel of other loss
 task automatic seq_measure_target(stg_taps_file taps);
   /*verilator no_inline_task*/
   if (seq_target >= 0) return;
   power_on();
-  make_channel(taps, PATTERN_PRBS31, 1'b0);
+  make_channel(taps, PATTERN_PRBS31, 1'b0, 1'b1);
   source = SOURCE_CHANNEL;
   configure_taps(taps, 1'b1);
   settle_manual(taps.pi_code);

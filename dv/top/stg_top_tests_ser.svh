@@ -14,6 +14,7 @@ longint ser_symbols_seen = 0;
 longint ser_first_counted = -1;  // transmit number of the first counted symbol
 longint ser_last_counted = -1;
 longint ser_counted_blocks = 0;
+bit ser_adapted = 1'b0;  // the RTL taps were adapted, so the model fits its own
 
 // The dump takes the block after the edge that drove it, so the driving order is untouched
 always @(negedge clk_dsp) ser_dump_due = ser_dump_on;
@@ -37,13 +38,14 @@ function automatic void ser_count_block();
   ser_counted_blocks++;
 endfunction
 
-// Transmitter and channel of the LR taps file with the run's noise, frequency offset and jitter
+// Transmitter and channel of the LR taps file (or of +pulse) with the run's noise, frequency
+// offset and jitter
 task automatic ser_channel(stg_taps_file taps);
   /*verilator no_inline_task*/
   real value;
   tx = new(PATTERN_PRBS31, seed, 1'b0);
   tx.set_fir(taps.tx_fir, taps.tx_main);
-  channel = new(tx, {cases_dir(), "/pulse_lr.txt"}, seed + 1);
+  channel = new(tx, pulse_table(1'b0), seed + 1);
   if ($value$plusargs("noise_rms=%f", value)) channel.noise_rms = value;
   if ($value$plusargs("ppm=%f", value)) channel.ppm = value;
   if ($value$plusargs("sj_ui=%f", value)) channel.sj_amplitude = value;
@@ -107,7 +109,7 @@ task automatic ser_report();
   $fdisplay(file, "rtl_first %0d", ser_first_counted - ser_dump_first);
   $fdisplay(file, "rtl_symbols %0d", sink.symbols);
   $fdisplay(file, "rtl_errors %0d", sink.symbol_errors);
-  if ($test$plusargs("adapt")) $fdisplay(file, "rtl_adapted 1");
+  if (ser_adapted) $fdisplay(file, "rtl_adapted 1");
   $fclose(file);
   $display("SER_RTL %0d %0d", sink.symbol_errors, sink.symbols);
 endtask
@@ -139,6 +141,7 @@ task automatic test_ser();
   if (!$value$plusargs("dump=%s", ser_dump_path)) ser_dump_path = "ser_lr_dump.txt";
   if (!$value$plusargs("adapt_cycles=%d", adapt_cycles)) adapt_cycles = 24576;
   if (!$test$plusargs("adapt")) adapt_cycles = 0;
+  ser_adapted = $test$plusargs("adapt");
   watchdog_limit = 3 * (symbols / LANES) + acquire_cycles + adapt_cycles + 40000;
 
   // The floating-point model scores this run instead of the reference model

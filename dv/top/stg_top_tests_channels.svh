@@ -1,0 +1,162 @@
+// Top-level bring-up tests on the channels of other loss, from the nominal preset.
+
+localparam real CHANNEL_SJ_UI = 0.1;
+
+// RUN OPTIONS
+
+// Frequency offset, jitter and start code of a channel run, from +ppm, +sj_ui and +start_code
+function automatic real channel_ppm();
+  real value;
+  if ($value$plusargs("ppm=%f", value)) return value;
+  return 0.0;
+endfunction
+
+function automatic real channel_sj();
+  real value;
+  if ($value$plusargs("sj_ui=%f", value)) return value;
+  return CHANNEL_SJ_UI;
+endfunction
+
+function automatic int channel_start_code();
+  int value;
+  if ($value$plusargs("start_code=%d", value)) return value;
+  return 0;
+endfunction
+
+function automatic string channel_name();
+  string path;
+  if (!$value$plusargs("pulse=%s", path)) path = pulse_table(1'b1);
+  return path;
+endfunction
+
+// BRING-UP WITH THE LEARNING CURVE
+
+// START from IDLE on the channel of +pulse. The learning curve runs from the entry into FFE, where
+// adaptation starts, on through MLSE and TRACK, and must meet the convergence rules in loop mode.
+task automatic channel_bringup(stg_taps_file taps, int code, real ppm, real jitter, real noise,
+                               output longint figure, output longint converged_at);
+  /*verilator no_inline_task*/
+  string  step = $sformatf("%s, %0.0f ppm, SJ %0.2f UI, start code %0d", channel_name(), ppm,
+                           jitter, code);
+  longint counted;
+  longint start;
+  set_t   first_set;
+  seq_prepare(taps, code, int'(ctrl_default(VARIANT).t_ffe));
+  seq_watch();
+  seq_arm(EV_BRINGUP_DONE);
+  seq_start();
+  wait_cycles(SIGNAL_DELAY);
+  seq_apply_signal(taps, ppm, jitter, 1.0);
+  channel.noise_rms = noise;
+  seq_wait_state(SEQ_FFE, BRINGUP_LIMIT, {step, ": to FFE"});
+  start = cycle;
+  first_set = model.sets[model.work_tag];
+  learning_curve(start, step, first_set, 1'b1, converged_at);
+  seq_wait_done(step, BRINGUP_LIMIT + SIGNAL_SLACK, counted);
+  seq_check_done(step, counted, figure);
+  $display("CHANNEL %s: SNAP_BRINGUP %0d cycles, converged %0d cycles after FFE entry", step,
+           figure, converged_at);
+endtask
+
+// Bring-up on a channel of other loss, then error-free PRBS31 on the adapted taps
+task automatic test_seq_channel();
+  /*verilator no_inline_task*/
+  stg_taps_file taps = load_taps();
+  longint       figure;
+  longint       converged_at;
+  watchdog_limit = 2 * (BRINGUP_LIMIT + ADAPT_BUDGET + ADAPT_SETTLE) + 20000;
+  seq_measure_target(taps);
+  seq_trace_windows();
+  channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), 0.0, figure,
+                  converged_at);
+  seq_check_data("PRBS31 in TRACK");
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
+// LOSS OF SIGNAL IN FFE
+
+// The signal goes away halfway through FFE and returns 2 dB weaker. The taps stay frozen until the
+// sequencer is back in FFE, which it reaches through ACQUIRE because it is not trained yet.
+task automatic test_seq_los_channel();
+  /*verilator no_inline_task*/
+  stg_taps_file taps = load_taps();
+  real          weaker = 10.0 ** (-WEAKER_DB / 20.0);
+  int           t_ffe = int'(ctrl_default(VARIANT).t_ffe);
+  longint       figure;
+  longint       counted;
+  int           vga_before;
+  string        step = $sformatf("loss in FFE on %s", channel_name());
+  watchdog_limit = 2 * (BRINGUP_LIMIT + 8000) + 30000;
+  seq_measure_target(taps);
+  seq_trace_windows();
+  seq_prepare(taps, channel_start_code(), t_ffe);
+  seq_watch();
+  seq_arm(EV_BRINGUP_DONE);
+  seq_start();
+  wait_cycles(SIGNAL_DELAY);
+  seq_apply_signal(taps, channel_ppm(), channel_sj(), 1.0);
+  seq_wait_state(SEQ_FFE, BRINGUP_LIMIT, "to FFE");
+  wait_cycles(t_ffe / 2);
+  expect_that(model.seq.state == SEQ_FFE, "signal lost in FFE");
+  vga_before = int'(vga_code);
+  seq_lose_signal(step, weaker);
+  expect_that(model.seq.state == SEQ_FFE && !model.seq.trained, $sformatf(
+              "%s: back in FFE untrained, in %s", step, model.seq.state.name()));
+  seq_wait_done(step, BRINGUP_LIMIT + SIGNAL_SLACK, counted);
+  seq_check_done({step, ", 2 dB weaker"}, counted, figure);
+  $display("CHANNEL %s: SNAP_BRINGUP %0d cycles after the signal returned", step, figure);
+  $display("%s: vga_code %0d before, %0d after", step, vga_before, vga_code);
+  expect_that(int'(vga_code) > vga_before, "the AGC raised the gain for the weaker signal");
+  seq_check_data({step, ", TRACK"});
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
+// ERROR RATE AFTER BRING-UP
+
+// LR bring-up with the noise of +noise_rms, then the symbol error rate in TRACK against the
+// floating-point model with the MMSE taps of the run (the adapted-taps rule)
+task automatic test_seq_ser_channel();
+  /*verilator no_inline_task*/
+  stg_taps_file taps = load_taps();
+  longint       symbols;
+  real          noise;
+  longint       figure;
+  longint       converged_at;
+  int           result;
+  if (!needs(VARIANT_LR)) return;
+  if (!$value$plusargs("symbols=%d", symbols)) symbols = 2000000;
+  if (!$value$plusargs("noise_rms=%f", noise)) noise = 0.0;
+  if (!$value$plusargs("dump=%s", ser_dump_path)) ser_dump_path = "ser_lr_dump.txt";
+  ser_adapted = 1'b1;
+  watchdog_limit = 2 * (BRINGUP_LIMIT + ADAPT_BUDGET + ADAPT_SETTLE) + 3 * (symbols / LANES) +
+      20000;
+  seq_measure_target(taps);
+  seq_trace_windows();
+  channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), noise, figure,
+                  converged_at);
+
+  sink = new(tx);
+  sink.armed = 1'b0;
+  sink.report_errors = 1'b0;
+  sink.max_search_blocks = 4000;
+  ser_measure(symbols);
+  ser_report();
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+  if (failures == 0) begin
+    result = $system({"python3 dv/scripts/ser_compare.py ", ser_dump_path});
+    expect_that(result == 0, "symbol error rate within the limit of the floating-point model");
+  end
+endtask
+
+// DISPATCH
+
+task automatic run_channel_test(string name, output bit found);
+  /*verilator no_inline_task*/
+  found = 1'b1;
+  case (name)
+    "seq_channel": test_seq_channel();
+    "seq_los_channel": test_seq_los_channel();
+    "seq_ser_channel": test_seq_ser_channel();
+    default: found = 1'b0;
+  endcase
+endtask
