@@ -122,7 +122,7 @@ sweep: $(BUILD)/cdr_lr32/Vstg_cdr_tb $(BUILD)/cdr_sr32/Vstg_cdr_tb
 	@for run in $(SWEEP_RUNS); do \
 	  set -- $$(echo $$run | tr : ' '); \
 	  $(BUILD)/cdr_$${1}32/Vstg_cdr_tb +TEST=sweep +pulse=dv/tests/cases/pulse_$$2.txt \
-	    +channel_gain_db=$$3 > $(BUILD)/sweep/$$2.log 2>&1 || { tail -5 $(BUILD)/sweep/$$2.log; exit 1; }; \
+	    +channel_gain_db=$$3 +verilator+coverage+file+$(BUILD)/sweep/$$2.dat > $(BUILD)/sweep/$$2.log 2>&1 || { tail -5 $(BUILD)/sweep/$$2.log; exit 1; }; \
 	done
 	python3 dv/scripts/scurve_zeros.py $(foreach run,$(SWEEP_RUNS),$(BUILD)/sweep/$(word 2,$(subst :, ,$(run))).log)
 
