@@ -93,13 +93,17 @@ Targets
      - at most 1.5 times
      - ``make test-ser``: ``ser_lr_open`` (fixed phase), ``ser_lr_p200_sj``,
        ``ser_lr_m200_sj`` (loop mode, ±200 ppm, 0.1 UI SJ), ``ser_lr_adapt_p200_sj``,
-       ``ser_lr_adapt_m200_sj`` (the same with adapted taps)
+       ``ser_lr_adapt_m200_sj`` (the same with adapted taps); ``make ser-channels`` (outside
+       CI, ``dv/ser_channels.list``): ``ser_channel_lr_*`` after bring-up from the nominal
+       preset on the 24 and 32 dB channels at ±200 ppm with 0.1 UI SJ
      - ``c_cdr_wrap_up``, ``c_cdr_wrap_down``
    * - bring-up, signal detect to TRACK (``SNAP_BRINGUP``)
      - at most 2^15 cycles
      - ``make test``: ``sr160_seq_bringup_sr_0ppm``, ``sr160_seq_bringup_sr_p200``,
        ``sr160_seq_bringup_sr_m200``, the three LR ones, ``sr32_seq_bringup_sr_0ppm``,
-       ``lr32_seq_bringup_lr_0ppm``
+       ``lr32_seq_bringup_lr_0ppm``; from the nominal preset on the channels of other loss
+       ``*160_seq_channel_*`` (three runs a channel, which together cover 0 and ±200 ppm
+       from codes 0 and 64 on each channel and every pair of them in each variant)
      - ``c_seq_*`` of the bring-up path, ``c_irq_bringup_done_set``; ``a_timer_bound``
    * - commit under traffic: no symbol slip
      - zero
@@ -208,7 +212,8 @@ Corner cases
        ``c_mlse_off_lookahead_span``, ``c_mlse_off_warmup_span``
    * - loss of signal in the middle of FFE convergence and in TRACK
      - ``sr160_seq_los_sr``, ``lr160_seq_los_lr``, ``sr32_seq_los_sr``, ``lr32_seq_los_lr``
-       (known failure)
+       (known failure); in FFE on the harder channel of other loss of each variant,
+       ``sr160_seq_los_channel_sr_15db`` and ``lr160_seq_los_channel_lr_32db``
      - ``c_seq_ffe_to_wait_signal``, ``c_seq_track_to_wait_signal``, ``c_irq_los_set``
    * - a gear shift during a phase-code wrap at +200 ppm, and in the other direction
      - ``sr160_cdr_sr_wrap``, ``lr160_cdr_lr_wrap`` (+200 ppm); ``cdr_*32_gear_ramp``
@@ -289,7 +294,8 @@ Features
      - ``stg_cdr_chk``; ``c_cdr_*``
    * - adaptation: order, correlation, leakage, holds, freeze, tags and flips, convergence
      - ``adapt_*_random``, ``adapt_*_flips``, ``adapt_*_rails``, ``adapt_conv_*``,
-       ``*_adapt_*``
+       ``*_adapt_*``; the convergence rules in bring-up from the nominal preset on the
+       channels of other loss, ``*160_seq_channel_*``
      - ``stg_adapt_chk``; ``c_adapt_*``, ``c_upd_*``
    * - SNR meter
      - ``mon*_snr_windows``, ``mon32_snr_saturate``, ``*32_mon_snr_*``

@@ -192,8 +192,7 @@ endtask
 
 // Transmitter, channel, PI and ADC for the taps file of the build's variant. The line is the
 // channel of +pulse unless the nominal one is asked for; the taps stay those of the taps file.
-task automatic make_channel(stg_taps_file taps, pattern_e pattern, bit precode,
-                            bit nominal = 1'b0);
+task automatic make_channel(stg_taps_file taps, pattern_e pattern, bit precode, bit nominal = 1'b0);
   /*verilator no_inline_task*/
   tx = new(pattern, seed, precode);
   tx.set_fir(taps.tx_fir, taps.tx_main);

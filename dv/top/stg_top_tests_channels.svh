@@ -23,6 +23,13 @@ function automatic int channel_start_code();
   return 0;
 endfunction
 
+// FFE timer of the run, the reset value unless +t_ffe gives another for a study
+function automatic int channel_t_ffe();
+  int value;
+  if ($value$plusargs("t_ffe=%d", value)) return value;
+  return int'(ctrl_default(VARIANT).t_ffe);
+endfunction
+
 function automatic string channel_name();
   string path;
   if (!$value$plusargs("pulse=%s", path)) path = pulse_table(1'b1);
@@ -31,27 +38,40 @@ endfunction
 
 // BRING-UP WITH THE LEARNING CURVE
 
-// START from IDLE on the channel of +pulse. The learning curve runs from the entry into FFE, where
-// adaptation starts, on through MLSE and TRACK, and must meet the convergence rules in loop mode.
-task automatic channel_bringup(stg_taps_file taps, int code, real ppm, real jitter, real noise,
-                               output longint figure, output longint converged_at);
+// The preparation of the other bring-up tests, then the reset values of the adaptation steps
+task automatic channel_prepare(stg_taps_file taps, int code);
   /*verilator no_inline_task*/
-  string  step = $sformatf("%s, %0.0f ppm, SJ %0.2f UI, start code %0d", channel_name(), ppm,
-                           jitter, code);
+  ctrl_grp_t defaults = ctrl_default(VARIANT);
+  seq_prepare(taps, code, channel_t_ffe());
+  ctrl_write(CTRL_ADAPT, adapt_word(
+             1'b0, int'(defaults.mu_ffe), int'(defaults.mu_level), int'(defaults.mu_fb), 0));
+  commit_ok(groups(0, 0, 0, 0, 1), free_bank());
+endtask
+
+// START from IDLE on the channel of +pulse. With the curve, the learning curve runs from the entry
+// into FFE, where adaptation starts, on through MLSE and TRACK, and must meet the convergence rules
+// in loop mode; converged_at is -1 without it.
+task automatic channel_bringup(stg_taps_file taps, int code, real ppm, real jitter, real noise,
+                               bit with_curve, output longint figure, output longint converged_at);
+  /*verilator no_inline_task*/
+  string step = $sformatf(
+      "%s, %0.0f ppm, SJ %0.2f UI, start code %0d", channel_name(), ppm, jitter, code
+  );
   longint counted;
-  longint start;
-  set_t   first_set;
-  seq_prepare(taps, code, int'(ctrl_default(VARIANT).t_ffe));
+  set_t first_set;
+  converged_at = -1;
+  channel_prepare(taps, code);
   seq_watch();
   seq_arm(EV_BRINGUP_DONE);
   seq_start();
   wait_cycles(SIGNAL_DELAY);
   seq_apply_signal(taps, ppm, jitter, 1.0);
   channel.noise_rms = noise;
-  seq_wait_state(SEQ_FFE, BRINGUP_LIMIT, {step, ": to FFE"});
-  start = cycle;
-  first_set = model.sets[model.work_tag];
-  learning_curve(start, step, first_set, 1'b1, converged_at);
+  if (with_curve) begin
+    seq_wait_state(SEQ_FFE, BRINGUP_LIMIT, {step, ": to FFE"});
+    first_set = model.sets[model.work_tag];
+    learning_curve(cycle, step, first_set, 1'b1, converged_at);
+  end
   seq_wait_done(step, BRINGUP_LIMIT + SIGNAL_SLACK, counted);
   seq_check_done(step, counted, figure);
   $display("CHANNEL %s: SNAP_BRINGUP %0d cycles, converged %0d cycles after FFE entry", step,
@@ -67,7 +87,7 @@ task automatic test_seq_channel();
   watchdog_limit = 2 * (BRINGUP_LIMIT + ADAPT_BUDGET + ADAPT_SETTLE) + 20000;
   seq_measure_target(taps);
   seq_trace_windows();
-  channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), 0.0, figure,
+  channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), 0.0, 1'b1, figure,
                   converged_at);
   seq_check_data("PRBS31 in TRACK");
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
@@ -81,7 +101,7 @@ task automatic test_seq_los_channel();
   /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   real          weaker = 10.0 ** (-WEAKER_DB / 20.0);
-  int           t_ffe = int'(ctrl_default(VARIANT).t_ffe);
+  int           t_ffe = channel_t_ffe();
   longint       figure;
   longint       counted;
   int           vga_before;
@@ -89,7 +109,7 @@ task automatic test_seq_los_channel();
   watchdog_limit = 2 * (BRINGUP_LIMIT + 8000) + 30000;
   seq_measure_target(taps);
   seq_trace_windows();
-  seq_prepare(taps, channel_start_code(), t_ffe);
+  channel_prepare(taps, channel_start_code());
   seq_watch();
   seq_arm(EV_BRINGUP_DONE);
   seq_start();
@@ -114,26 +134,30 @@ endtask
 // ERROR RATE AFTER BRING-UP
 
 // LR bring-up with the noise of +noise_rms, then the symbol error rate in TRACK against the
-// floating-point model with the MMSE taps of the run (the adapted-taps rule)
+// floating-point model with the MMSE taps of the run (the adapted-taps rule), from BRINGUP_DONE or
+// +settle_cycles later
 task automatic test_seq_ser_channel();
   /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   longint       symbols;
   real          noise;
+  int           settle;
   longint       figure;
   longint       converged_at;
   int           result;
   if (!needs(VARIANT_LR)) return;
   if (!$value$plusargs("symbols=%d", symbols)) symbols = 2000000;
   if (!$value$plusargs("noise_rms=%f", noise)) noise = 0.0;
+  if (!$value$plusargs("settle_cycles=%d", settle)) settle = 0;
   if (!$value$plusargs("dump=%s", ser_dump_path)) ser_dump_path = "ser_lr_dump.txt";
   ser_adapted = 1'b1;
   watchdog_limit = 2 * (BRINGUP_LIMIT + ADAPT_BUDGET + ADAPT_SETTLE) + 3 * (symbols / LANES) +
-      20000;
+      settle + 20000;
   seq_measure_target(taps);
   seq_trace_windows();
-  channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), noise, figure,
+  channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), noise, 1'b0, figure,
                   converged_at);
+  wait_cycles(settle);
 
   sink = new(tx);
   sink.armed = 1'b0;
