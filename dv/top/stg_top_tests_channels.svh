@@ -159,10 +159,8 @@ task automatic test_seq_ser_channel();
                   converged_at);
   wait_cycles(settle);
 
-  sink = new(tx);
-  sink.armed = 1'b0;
+  // The counted range is found from the sink's cycles, so the sink made with the transmitter stays
   sink.report_errors = 1'b0;
-  sink.max_search_blocks = 4000;
   ser_measure(symbols);
   ser_report();
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
