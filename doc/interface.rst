@@ -806,7 +806,9 @@ row. The residual ISI of the preset puts ``|e|`` above 12 on a few lanes of most
 every code, so the eye never reads ``c`` = 0 over a sweep step, although the mean ``c`` at
 the eye zero (1.0 to 2.3) stays well below that of the false zeros. The eye zero moves by
 up to 22.5 codes (SR at 9 dB), and in LR the false zeros near code 0 disappear. Without the gain, the 32 dB LR
-channel has no zero at all.
+channel has no zero at all. ``make sweep`` runs these sweeps on every channel with the gains
+of the table, and ``dv/scripts/scurve_zeros.py`` reads the zeros and open codes from its logs.
+Run again on this tree, it gave the four rows of the other channels unchanged.
 
 These acquisitions ran with the per-block eye state of the earlier classifier (``E`` from
 one block, ``eye_open`` 1, ``eye_closed`` 6, ``lock_eye_thr`` 48). At ``eye_thr`` = 12
@@ -856,6 +858,20 @@ runs locked from every start code on all four channels, within 4,079 cycles in L
 3,054 in SR, with no slip counted. The 24 dB LR channel and both SR channels then passed
 the whole check. On the 32 dB LR channel the preset taps left 19 to 24 symbol errors in the
 95,904 symbols after each lock.
+
+At 160 lanes the top-level bring-up tests start from the nominal preset on these channels
+with the AGC on, at 0 and ±200 ppm with 0.1 UI of sinusoidal jitter, from codes 0 and 64
+(``make test``, ``*160_seq_channel_*``, three runs a channel). In TRACK the AGC stood 5 VGA
+steps below its reset code on the 9 dB SR channel, 5 to 7 above on the 15 dB SR channel, 2
+below on the 24 dB LR channel and 4 to 5 above on the 32 dB LR channel.
+Every run locked and reached TRACK except the two LR runs at 24 dB and ±200 ppm (from code 64
+at +200 ppm and from code 0 at -200 ppm), whose ACQUIRE ended in FAIL after ``t_acq``. In the
+traced run at +200 ppm the closed count of every lock window stayed at 105 to 112
+sixteenths, so ``W`` never fell below ``eye_open`` while the phase drifted, no slip was
+classified, the frequency aid never acted and ``f`` had covered only about a third of the
+offset when ``t_acq`` expired. The eye of that channel reads no code with ``c`` = 0 (the table
+above), and at 4 codes of drift per cycle an eight-block sum spans 32 codes of phase. This
+needs a change of the acquisition rule, which is left to a design review.
 
 Measured eye and detector under noise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
