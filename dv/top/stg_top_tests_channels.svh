@@ -50,7 +50,7 @@ endtask
 
 // START from IDLE on the channel of +pulse. With the curve, the learning curve runs from the entry
 // into FFE, where adaptation starts, on through MLSE and TRACK, and must meet the convergence rules
-// in loop mode; converged_at is -1 without it.
+// in loop mode; converged_at is -1 without it, and figure is -1 when FFE is never reached.
 task automatic channel_bringup(stg_taps_file taps, int code, real ppm, real jitter, real noise,
                                bit with_curve, output longint figure, output longint converged_at);
   /*verilator no_inline_task*/
@@ -58,6 +58,7 @@ task automatic channel_bringup(stg_taps_file taps, int code, real ppm, real jitt
       "%s, %0.0f ppm, SJ %0.2f UI, start code %0d", channel_name(), ppm, jitter, code
   );
   longint counted;
+  longint start;
   set_t first_set;
   converged_at = -1;
   channel_prepare(taps, code);
@@ -67,8 +68,20 @@ task automatic channel_bringup(stg_taps_file taps, int code, real ppm, real jitt
   wait_cycles(SIGNAL_DELAY);
   seq_apply_signal(taps, ppm, jitter, 1.0);
   channel.noise_rms = noise;
+  start = cycle;
+  figure = -1;
   if (with_curve) begin
-    seq_wait_state(SEQ_FFE, BRINGUP_LIMIT, {step, ": to FFE"});
+    // FAIL ends the wait, because a bring-up that never reaches FFE has failed and its curve and
+    // the wait for TRACK say nothing more
+    while (!(model.seq.state inside {SEQ_FFE, SEQ_FAIL}) && cycle - start < BRINGUP_LIMIT)
+    wait_cycles(1);
+    expect_that(model.seq.state == SEQ_FFE, $sformatf(
+                "%s: model sequencer reaches SEQ_FFE within %0d cycles, in %s",
+                step,
+                BRINGUP_LIMIT,
+                model.seq.state.name()
+                ));
+    if (model.seq.state != SEQ_FFE) return;
     first_set = model.sets[model.work_tag];
     learning_curve(cycle, step, first_set, 1'b1, converged_at);
   end
@@ -89,7 +102,7 @@ task automatic test_seq_channel();
   seq_trace_windows();
   channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), 0.0, 1'b1, figure,
                   converged_at);
-  seq_check_data("PRBS31 in TRACK");
+  if (figure >= 0) seq_check_data("PRBS31 in TRACK");
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
 endtask
 
