@@ -863,9 +863,9 @@ At 160 lanes the top-level bring-up tests start from the nominal preset on these
 with the AGC on, at 0 and ±200 ppm with 0.1 UI of sinusoidal jitter, from codes 0 and 64
 (``make test``, ``*160_seq_channel_*``, three runs a channel). In TRACK the AGC stood 5 VGA
 steps below its reset code on the 9 dB SR channel, 5 to 7 above on the 15 dB SR channel, 2
-below on the 24 dB LR channel and 4 to 5 above on the 32 dB LR channel.
-Every run locked and reached TRACK except the two LR runs at 24 dB and ±200 ppm (from code 64
-at +200 ppm and from code 0 at -200 ppm), whose ACQUIRE ended in FAIL after ``t_acq``. In the
+below on the 24 dB LR channel and 5 above on the 32 dB LR channel. Every run locked and
+reached TRACK except the two LR runs at 24 dB and ±200 ppm (from code 64 at +200 ppm and from
+code 0 at -200 ppm), whose ACQUIRE ended in FAIL after ``t_acq``. In the
 traced run at +200 ppm the closed count of every lock window stayed at 105 to 112
 sixteenths, so ``W`` never fell below ``eye_open`` while the phase drifted, no slip was
 classified, the frequency aid never acted and ``f`` had covered only about a third of the
