@@ -524,6 +524,7 @@ module stg_top_tb;
   `include "stg_top_tests_inservice.svh"
   `include "stg_top_tests_seq.svh"
   `include "stg_top_tests_seq_exits.svh"
+  `include "stg_top_tests_channels.svh"
   `include "stg_top_tests_track_noise.svh"
 
   // RUN
@@ -538,6 +539,7 @@ module stg_top_tb;
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_seq_test(test_name, found);
     if (!found) run_seq_exit_test(test_name, found);
+    if (!found) run_channel_test(test_name, found);
     if (!found) run_inservice_test(test_name, found);
     if (!found) run_track_noise_test(test_name, found);
     if (!found) run_test(test_name);
