@@ -74,13 +74,14 @@ include dv/builds.mk
 
 # TESTS
 # Every test is a target of its own, so it starts as soon as its bench is built and shares the
-# job slots with the builds. Tests of the 160-lane benches come first, and so do their builds.
+# job slots with the builds. Tests of the 160-lane benches come first.
 TEST_LINES := $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1 ":" $$2 ":" $$3}' dv/tests.list)
 TEST_LINES := $(foreach line,$(TEST_LINES),$(if $(findstring 160/,$(line)),$(line))) \
 	$(foreach line,$(TEST_LINES),$(if $(findstring 160/,$(line)),,$(line)))
 test_field = $(word $(1),$(subst :, ,$(2)))
 TEST_GROUPS := $(sort $(foreach line,$(TEST_LINES),$(call test_field,1,$(line))))
 group_results = $(foreach line,$(1),$(BUILD)/results/$(call test_field,2,$(line)))
+bench_lines = $(foreach line,$(TEST_LINES),$(if $(findstring :$(1)/,$(line)),$(line)))
 
 define test_rule
 $(BUILD)/results/$(2): $(BUILD)/$(3) FORCE
@@ -88,7 +89,24 @@ $(BUILD)/results/$(2): $(BUILD)/$(3) FORCE
 endef
 $(foreach line,$(TEST_LINES),$(eval $(call test_rule,$(call test_field,1,$(line)),$(call test_field,2,$(line)),$(call test_field,3,$(line)))))
 
-test: $(call group_results,$(TEST_LINES)) $(BENCHES)
+# LONG CHAINS
+# The 160-lane benches, longest first, are built and tested each by a make of its own, which
+# make test starts before anything else. Make starts every job that can start before it comes
+# back to a target whose prerequisites have finished, so in one make these compiles and tests
+# would wait until every other bench had started to build.
+CHAIN_BENCHES := top_lr160 top_sr160 mon160 cdr_lr160 cdr_sr160
+CHAIN_LINES := $(foreach bench,$(CHAIN_BENCHES),$(call bench_lines,$(bench)))
+OTHER_LINES := $(filter-out $(CHAIN_LINES),$(TEST_LINES))
+OTHER_BENCHES := $(foreach bench,$(BENCHES),$(if $(filter $(CHAIN_BENCHES),$(notdir $(patsubst %/,%,$(dir $(bench))))),,$(bench)))
+
+define chain_rule
+.PHONY: chain-$(1)
+chain-$(1):
+	+@$$(MAKE) --no-print-directory $(call group_results,$(call bench_lines,$(1)))
+endef
+$(foreach bench,$(CHAIN_BENCHES),$(eval $(call chain_rule,$(bench))))
+
+test: $(addprefix chain-,$(CHAIN_BENCHES)) $(call group_results,$(OTHER_LINES)) $(OTHER_BENCHES)
 	@BUILD=$(BUILD) dv/run_tests.sh --summary all
 
 define test_group

@@ -8,14 +8,14 @@
 # headers (about 100 MB each, two a bench) and the objects are removed after the link, so
 # that a full build fits on a small disk.
 define vbuild
-$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/tb/stg_main.cpp dv/coverage.vlt dv/builds.mk
+$(BUILD)/$(1)/V$(2).mk: $(RTL_FILES) $(DV_FILES) $(wildcard dv/ref/*.svh dv/unit/*/*.c dv/unit/*/*.f) dv/tb/stg_main.cpp dv/tb/stg_main.mk dv/coverage.vlt dv/builds.mk
 	@mkdir -p $(BUILD)/$(1) $(BUILD)/times
-	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -Idv/ref --top-module $(2) $(3) $(4) dv/tb/stg_main.cpp -CFLAGS -DSTG_TOP=V$(2) -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	$(TIMED) -o $(BUILD)/times/$(1).verilate $(VERILATOR) $(VFLAGS) $(COVERAGE_FLAGS) -Idv/ref --top-module $(2) $(3) $(4) dv/tb/stg_main.cpp -Mdir $(BUILD)/$(1) -o V$(2) > $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@touch $$@
 
 $(BUILD)/$(1)/V$(2): $(BUILD)/$(1)/V$(2).mk
 	@mkdir -p $(BUILD)/times
-	+$(TIMED) -o $(BUILD)/times/$(1).compile $(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
+	+$(TIMED) -o $(BUILD)/times/$(1).compile $(MAKE) -s -C $(BUILD)/$(1) -f V$(2).mk -f $(CURDIR)/dv/tb/stg_main.mk V$(2) $(call cxx_opt,$(if $(5),$(5),$(CXX_OPT))) OBJCACHE=$(OBJCACHE) >> $(BUILD)/$(1).log 2>&1 || (tail -30 $(BUILD)/$(1).log; false)
 	@rm -f $(BUILD)/$(1)/*.gch $(BUILD)/$(1)/*.o $(BUILD)/$(1)/*.a
 
 BENCHES += $(BUILD)/$(1)/V$(2)
@@ -23,15 +23,25 @@ endef
 
 TIMED = /usr/bin/time -f '%e %U %S'
 
-# Line, branch and cover-point counts of every run, read by make coverage. A mutant copy
-# builds without them.
+# COMPILER CACHE
+# The mutant copies of a bench share this cache with the bench's own build, so that only the
+# files that a mutant changes compile again. Identical runtime files of the benches also hit.
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE := $(shell command -v ccache)
+endif
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 20G
+export CCACHE_NOHASHDIR := 1
+
+# Line, branch and cover-point counts of every run, read by make coverage
 COVERAGE ?= 1
 COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv/coverage.vlt)
 
 # C++ optimisation of the model code. The run-once initial code always builds at -O0.
 # Benches whose tests take seconds build all their code at -O0, because the compile costs far
 # more than the runs: the 32-lane LR FFE bench compiles in 54 s of CPU at -O0 against 205 s at
-# -O1, and its six tests then take 3.8 s.
+# -O1, and its six tests then take 3.8 s. The 16-lane LR top level compiles in 258 s at -O0
+# against 368 s at -O1, for two tests of a few seconds.
 cxx_opt = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 CXX_OPT ?= -O1
 
@@ -51,7 +61,7 @@ $(eval $(call vbuild,regs_header,stg_regs_header_tb,-Isw,rtl/pkg/stg_pkg.sv $(RE
 
 # INPUT TRIM
 TRIM_SOURCES := $(IF_BLK) $(wildcard rtl/trim/*.sv) rtl/sva/stg_trim_chk.sv dv/unit/trim/stg_trim_tb.sv
-$(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES)))
+$(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES),-O0))
 
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv
@@ -92,7 +102,7 @@ MON_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/common/stg_ram_1r1w.sv $(wildc
 	rtl/sva/stg_snr_chk.sv rtl/sva/stg_hist_chk.sv rtl/sva/stg_prbs_chk.sv dv/unit/mon/stg_monitor_tb.sv
 MON_SOURCES += rtl/sva/stg_hist_cov.sv rtl/sva/stg_prbs_cov.sv
 $(eval $(call vbuild,mon32,stg_monitor_tb,-GLANES=32,$(MON_SOURCES)))
-$(eval $(call vbuild,mon160,stg_monitor_tb,-GLANES=160,$(MON_SOURCES)))
+$(eval $(call vbuild,mon160,stg_monitor_tb,-GLANES=160,$(MON_SOURCES),-O0))
 
 # TOP LEVEL
 TOP_SOURCES := $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv
@@ -100,6 +110,6 @@ TOP_LR := -f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f
 TOP_SR := -f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f
 $(eval $(call vbuild,top_sr32,stg_top_tb,-GLANES=32 -GVARIANT=1 -Idv/top,$(TOP_SR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_sr160,stg_top_tb,-GLANES=160 -GVARIANT=1 -Idv/top,$(TOP_SR) $(TOP_SOURCES)))
-$(eval $(call vbuild,top_lr16,stg_top_tb,-GLANES=16 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
+$(eval $(call vbuild,top_lr16,stg_top_tb,-GLANES=16 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES),-O0))
 $(eval $(call vbuild,top_lr32,stg_top_tb,-GLANES=32 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr160,stg_top_tb,-GLANES=160 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))

@@ -54,9 +54,9 @@ run_row() {
       verdict="NOT-RUN (no test $test)"
       break
     fi
-    # A mutant runs a few short tests, so the C++ compile dominates and is done at -O0, and
-    # without coverage
-    if ! make -C "$copy" BUILD=build CXX_OPT=-O0 COVERAGE=0 "build/$binary" >>"$copy/build.log" 2>&1; then
+    # The copy builds with the flags of the main build and shares its compiler cache, so that
+    # only the files that the mutant changes compile again
+    if ! make -C "$copy" BUILD=build "build/$binary" >>"$copy/build.log" 2>&1; then
       verdict="NOT-RUN (build error, see $copy/build.log)"
       break
     fi
@@ -92,6 +92,8 @@ cpu_seconds() {
 }
 
 export -f run_row unit_tests cpu_seconds
+CCACHE_DIR=${CCACHE_DIR:-$(cd "$build" && pwd)/ccache}
+export CCACHE_DIR
 export MUTANT_BUILD=$build/mutants PROVED_LIST=dv/formal/equivalent_mutants.list
 export WAIVED_LIST=dv/mutants/waived.list
 
