@@ -422,8 +422,9 @@ Each row of ``dv/mutants/mutants.tsv`` is a one-line fault that ``make mutants``
 a copy of the tree. A row is killed when one of its unit's tests fails. It is proved when
 an equivalence run shows that no input sequence after reset tells it from the design
 (``dv/formal/equivalent_mutants.list``), and waived when neither holds and the reason is
-given here. The table gives the outcome of each row in the clean-clone ``.ci/run`` of this
-tree and the CPU seconds of its bench build at ``-O0`` and its tests.
+given here. The table gives the outcome of each row in the clean-clone ``.ci/run`` of the
+previous tree and the CPU seconds of its tests and of its bench build, which was then made
+at ``-O0``, without coverage and without the compiler cache of the main build.
 
 .. list-table::
    :header-rows: 1

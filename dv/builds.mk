@@ -41,7 +41,7 @@ COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user dv
 # Benches whose tests take seconds build all their code at -O0, because the compile costs far
 # more than the runs: the 32-lane LR FFE bench compiles in 54 s of CPU at -O0 against 205 s at
 # -O1, and its six tests then take 3.8 s. The 16-lane LR top level compiles in 258 s at -O0
-# against 368 s at -O1, for two tests of a few seconds.
+# against 368 s at -O1, and its two tests then take 75 s against 8 s.
 cxx_opt = OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=-O1
 CXX_OPT ?= -O1
 
@@ -61,7 +61,7 @@ $(eval $(call vbuild,regs_header,stg_regs_header_tb,-Isw,rtl/pkg/stg_pkg.sv $(RE
 
 # INPUT TRIM
 TRIM_SOURCES := $(IF_BLK) $(wildcard rtl/trim/*.sv) rtl/sva/stg_trim_chk.sv dv/unit/trim/stg_trim_tb.sv
-$(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES),-O0))
+$(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES)))
 
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv
