@@ -29,6 +29,8 @@ rtl/slicer/stg_slicer_lane.sv
 rtl/slicer/stg_slicer_prefix.sv
 rtl/slicer/stg_slicer_refs.sv
 rtl/trim/stg_trim.sv
+rtl/trim/stg_trim_lanes.sv
+rtl/trim/stg_trim_track.sv
 rtl/trim/stg_trim_agc.sv
 rtl/trim/stg_trim_offset.sv
 rtl/trim/stg_trim_rotate.sv
@@ -41,5 +43,6 @@ rtl/mon/stg_hist.sv
 rtl/mon/stg_prbs.sv
 rtl/mon/stg_monitor.sv
 rtl/seq/stg_seq.sv
+rtl/top/stg_core_glue.sv
 rtl/top/stg_pam4rx_core.sv
 rtl/top/stg_pam4rx_sr.sv

@@ -94,8 +94,7 @@ module stg_trim_chk
 
   // The blocks at the output in the first two cycles after reset entered during reset
   a_valid_after_reset :
-  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    settled < 2 |-> !out_valid);
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) settled < 2 |-> !out_valid);
 
   a_tag_latency :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -338,6 +337,6 @@ bind stg_trim stg_trim_chk #(
     .vga_code     (vga_code),
     .signal_detect(signal_detect),
     .offset       (offset),
-    .accumulator  (u_offset.accumulator),
-    .window_last  (u_agc.window_last)
+    .accumulator  (u_track.u_offset.accumulator),
+    .window_last  (u_track.u_agc.window_last)
 );

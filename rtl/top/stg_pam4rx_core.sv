@@ -75,16 +75,11 @@ module stg_pam4rx_core
   logic                                    hist_rd_valid;
   logic        [          15:0]            hist_rd_data;
   logic                                    signal_detect;
-  logic                                    signal_detect_q;
   logic                                    lock;
-  logic                                    lock_q;
   logic signed [    FREQ_W-1:0]            freq;
   logic                                    slip_late;
   logic                                    slip_early;
   logic        [    SLICES-1:0][OFS_W-1:0] offset;
-  logic        [          15:0]            flip_count;
-  logic        [    CTLE_W-1:0]            work_ctle_code;
-  logic                                    work_faid_en;
 
   logic        [PRBS_ERR_W-1:0]            prbs_errors;
   logic        [PRBS_ERR_W-1:0]            prbs_bits_hi;
@@ -162,20 +157,45 @@ module stg_pam4rx_core
       .bringup_cycles(bringup_cycles)
   );
 
-  // INPUT REGISTER
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      in_blk.valid <= 1'b0;
-      in_blk.tag   <= 1'b0;
-      in_blk.data  <= '0;
-      in_slice     <= '0;
-    end else begin
-      in_blk.valid <= adc_valid;
-      in_blk.tag <= sets.work_tag ^ flip;  // the block taken on the flip edge is the first new one
-      in_blk.data <= adc_valid ? adc_data : '0;
-      in_slice <= adc_slice;
-    end
-  end
+  // INPUT REGISTER, ANALOG CONTROL, STATUS AND EVENTS
+  stg_core_glue #(
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
+  ) u_glue (
+      .clk_dsp        (clk_dsp),
+      .rst_dsp_n      (rst_dsp_n),
+      .adc_data       (adc_data),
+      .adc_slice      (adc_slice),
+      .adc_valid      (adc_valid),
+      .flip           (flip),
+      .in_valid       (in_blk.valid),
+      .in_tag         (in_blk.tag),
+      .in_data        (in_blk.data),
+      .in_slice       (in_slice),
+      .set0           (sets.set0),
+      .set1           (sets.set1),
+      .work_tag       (sets.work_tag),
+      .pi_code        (pi_code),
+      .freq           (freq),
+      .lock           (lock),
+      .vga_code       (vga_code),
+      .signal_detect  (signal_detect),
+      .offset         (offset),
+      .seq_state      (seq_state),
+      .bringup_done   (bringup_done),
+      .bringup_fail   (bringup_fail),
+      .bringup_cycles (bringup_cycles),
+      .prbs_errors    (prbs_errors),
+      .prbs_bits_hi   (prbs_bits_hi),
+      .prbs_sync      (prbs_sync),
+      .snr_signal     (snr_signal),
+      .snr_error      (snr_error),
+      .prbs_event     (prbs_event),
+      .hist_full_event(hist_full_event),
+      .ctle_code      (ctle_code),
+      .status         (status),
+      .event_pulse    (event_pulse)
+  );
   assign in_tag = in_blk.tag;
 
   // DATAPATH
@@ -305,63 +325,5 @@ module stg_pam4rx_core
   // Slips are counted inside the clock recovery and only observed by testbenches here
   logic unused_inputs;
   assign unused_inputs = ^{slip_late, slip_early, in_tag, seq.sw_pending, seq.flip};
-
-  // ANALOG CONTROL
-  assign work_ctle_code = sets.work_tag ? sets.set1.ctrl.ctle_code : sets.set0.ctrl.ctle_code;
-  assign work_faid_en = sets.work_tag ? sets.set1.gear.faid_en : sets.set0.gear.faid_en;
-
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      ctle_code <= ctrl_default(VARIANT).ctle_code;
-    end else begin
-      ctle_code <= work_ctle_code;
-    end
-  end
-
-  // STATUS AND EVENTS
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      flip_count      <= '0;
-      signal_detect_q <= 1'b0;
-      lock_q          <= 1'b0;
-    end else begin
-      flip_count      <= flip_count + 16'(flip);
-      signal_detect_q <= signal_detect;
-      lock_q          <= lock;
-    end
-  end
-
-  always_comb begin
-    event_pulse           = '0;
-    event_pulse[EV_LOS-1] = signal_detect_q & ~signal_detect;
-    event_pulse[EV_LOL-1] = lock_q & ~lock;
-
-    event_pulse[EV_BRINGUP_DONE-1] = bringup_done;
-    event_pulse[EV_BRINGUP_FAIL-1] = bringup_fail;
-
-    // Monitor events
-    event_pulse[EV_PRBS-1]      = prbs_event;
-    event_pulse[EV_HIST_FULL-1] = hist_full_event;
-
-    status                = '0;
-    status.pi_code        = pi_code;
-    status.freq           = freq;
-    status.lock           = lock;
-    status.gear_trk       = ~work_faid_en;
-    status.vga_code       = vga_code;
-    status.signal_detect  = signal_detect;
-    status.work_tag       = sets.work_tag;
-    status.flip_count     = flip_count;
-    status.offset         = offset;
-    status.seq_state      = seq_state;
-    status.bringup_cycles = bringup_cycles;
-
-    // Monitor status
-    status.prbs_errors  = prbs_errors;
-    status.prbs_bits_hi = prbs_bits_hi;
-    status.prbs_sync    = prbs_sync;
-    status.snr_signal   = snr_signal;
-    status.snr_error    = snr_error;
-  end
 
 endmodule

@@ -18,208 +18,59 @@ module stg_trim
 );
 
   localparam int unsigned TABLE_LANES = (LANES < SLICES) ? LANES : SLICES;
-  localparam int unsigned DIFF_W = OFS_W + 1;
-  localparam int unsigned PRODUCT_W = DIFF_W + GAIN_W;
-  localparam int unsigned TRIM_SHIFT = GAIN_FRAC + OFS_FRAC;
-  localparam int unsigned QUOTIENT_W = PRODUCT_W - TRIM_SHIFT;
-  localparam int unsigned LANES_PER_SLICE = (LANES + SLICES - 1) / SLICES;
-  localparam int unsigned SUM_W = SAMPLE_W + $clog2(LANES_PER_SLICE);
-  localparam int unsigned AGC_LANES = 16;
-  localparam int unsigned MAGNITUDE_W = SAMPLE_W + $clog2(AGC_LANES);
   localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
 
-  typedef logic signed [ADC_W-1:0] adc_t;
-  typedef logic signed [SAMPLE_W-1:0] sample_t;
-  typedef logic signed [OFS_W-1:0] offset_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  logic [      LANES-1:0][SAMPLE_W-1:0] trimmed;
+  logic [TABLE_LANES-1:0][  GAIN_W-1:0] stage_gain;
+  logic [TABLE_LANES-1:0][   OFS_W-1:0] stage_offset;
 
-  function automatic sample_t trim_sample(adc_t sample, logic [GAIN_W-1:0] gain,
-                                          offset_t offset_in);
-    logic signed [DIFF_W-1:0] diff;
-    logic signed [PRODUCT_W-1:0] product;
-    logic signed [QUOTIENT_W-1:0] quotient;
-    diff = (DIFF_W'(sample) <<< OFS_FRAC) - DIFF_W'(offset_in);
-    product = PRODUCT_W'(diff * $signed({1'b0, gain}));
-    quotient = QUOTIENT_W'((product + PRODUCT_W'(1 << (TRIM_SHIFT - 1))) >>> TRIM_SHIFT);
-    if (quotient > QUOTIENT_W'(2 ** (SAMPLE_W - 1) - 1)) begin
-      return sample_t'(2 ** (SAMPLE_W - 1) - 1);
-    end else if (quotient < -QUOTIENT_W'(2 ** (SAMPLE_W - 1))) begin
-      return sample_t'(-(2 ** (SAMPLE_W - 1)));
-    end
-    return sample_t'(quotient);
-  endfunction
-
-  // |-128| is 128, so the magnitude is unsigned
-  function automatic logic [SAMPLE_W-1:0] magnitude_of(sample_t sample);
-    return sample[SAMPLE_W-1] ? SAMPLE_W'(-sample) : SAMPLE_W'(sample);
-  endfunction
-
-  // CONFIGURATION
-  // Only the trim fields of the two sets are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  set_t in_set;
-  set_t out_set;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign in_set  = sets.view(in_blk.tag);
-  assign out_set = sets.view(out_blk.tag);
-
-  // SLICE TABLES ONTO LANES
-  logic [TABLE_LANES-1:0][GAIN_W-1:0] lane_gain;
-  logic [TABLE_LANES-1:0][ OFS_W-1:0] lane_offset;
-
-  stg_trim_rotate #(
-      .WIDTH   (GAIN_W),
-      .OUTPUTS (TABLE_LANES),
-      .BACKWARD(1'b0)
-  ) u_gain_rotate (
-      .entries(in_set.ctrl.trim_gain),
-      .amount (in_slice),
-      .rotated(lane_gain)
-  );
-
-  stg_trim_rotate #(
-      .WIDTH   (OFS_W),
-      .OUTPUTS (TABLE_LANES),
-      .BACKWARD(1'b0)
-  ) u_offset_rotate (
-      .entries(offset),
-      .amount (in_slice),
-      .rotated(lane_offset)
-  );
-
-  // STAGE 1 REGISTER
-  logic                                  stage_valid;
-  logic                                  stage_tag;
-  logic    [    SLICE_W-1:0]             stage_slice;
-  adc_t    [      LANES-1:0]             stage_sample;
-  logic    [TABLE_LANES-1:0][GAIN_W-1:0] stage_gain;
-  offset_t [TABLE_LANES-1:0]             stage_offset;
-
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      stage_valid <= 1'b0;
-      stage_tag   <= 1'b0;
-      stage_slice <= '0;
-    end else begin
-      stage_valid <= in_blk.valid;
-      stage_tag   <= in_blk.tag;
-      stage_slice <= in_slice;
-    end
-  end
-
-  always_ff @(posedge clk_dsp) begin
-    stage_sample <= in_blk.data;
-    stage_gain   <= lane_gain;
-    stage_offset <= lane_offset;
-  end
-
-  // Valid copies that zero an invalid block, one per group of lanes. The keep sits on the
-  // block because Yosys merges identical flops.
-  logic [LANE_GROUPS-1:0] stage_valid_copy;
-
-  (* keep *)
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      stage_valid_copy <= '0;
-    end else begin
-      stage_valid_copy <= {LANE_GROUPS{in_blk.valid}};
-    end
-  end
-
-  // TRIM
-  sample_t [LANES-1:0] trimmed;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      trimmed[lane] =
-          trim_sample(stage_sample[lane], stage_gain[lane%SLICES], stage_offset[lane%SLICES]);
-    end
-  end
-
-  // BLOCK STATISTICS
-  sum_t [TABLE_LANES-1:0] lane_sum;
-  logic [MAGNITUDE_W-1:0] magnitude;
-
-  always_comb begin
-    lane_sum = '0;
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_sum[lane%SLICES] += SUM_W'(trimmed[lane]);
-    end
-  end
-
-  always_comb begin
-    magnitude = '0;
-    for (int unsigned lane = 0; lane < AGC_LANES; lane++) begin
-      magnitude += MAGNITUDE_W'(magnitude_of(trimmed[lane]));
-    end
-  end
-
-  // OUTPUT REGISTER
-  logic [    SLICE_W-1:0] out_slice;
-  sum_t [TABLE_LANES-1:0] out_lane_sum;
-  logic [MAGNITUDE_W-1:0] out_magnitude;
-
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      out_blk.valid <= 1'b0;
-      out_blk.tag   <= 1'b0;
-      out_blk.data  <= '0;
-      out_slice     <= '0;
-      out_magnitude <= '0;
-    end else begin
-      out_blk.valid <= stage_valid;
-      out_blk.tag   <= stage_tag;
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        out_blk.data[lane] <= stage_valid_copy[lane/COPY_LANES] ? trimmed[lane] : '0;
-      end
-      out_slice     <= stage_slice;
-      out_magnitude <= stage_valid ? magnitude : '0;
-    end
-  end
-
-  always_ff @(posedge clk_dsp) begin
-    out_lane_sum <= lane_sum;
-  end
-
-  // OFFSET TRACKING
-  // The block on the output updates the accumulators at the end of its cycle, so block b + 3 is
-  // the first to be trimmed with the update of block b
-  logic [SLICES-1:0][SUM_W-1:0] slice_lane_sum;
-
-  always_comb begin
-    slice_lane_sum = '0;
-    slice_lane_sum[TABLE_LANES-1:0] = out_lane_sum;
-  end
-
-  stg_trim_offset #(
-      .SUM_W(SUM_W)
-  ) u_offset (
-      .clk_dsp  (clk_dsp),
-      .rst_dsp_n(rst_dsp_n),
-      .update   (out_blk.valid && out_set.ctrl.ofs_track_en),
-      .mu       (out_set.ctrl.ofs_mu),
-      .slice    (out_slice),
-      .lane_sum (slice_lane_sum),
-      .offset   (offset)
-  );
-
-  // AGC AND SIGNAL DETECT
-  stg_trim_agc #(
-      .AGC_LANES(AGC_LANES)
-  ) u_agc (
+  // TABLES, STATISTICS AND TRACKING
+  stg_trim_track #(
+      .LANES(LANES)
+  ) u_track (
       .clk_dsp      (clk_dsp),
       .rst_dsp_n    (rst_dsp_n),
-      .magnitude    (out_magnitude),
-      .agc_en       (out_set.ctrl.agc_en),
+      .in_valid     (in_blk.valid),
+      .in_tag       (in_blk.tag),
+      .in_slice     (in_slice),
+      .sets         (sets),
       .agc_run      (agc_run),
-      .agc_window   (out_set.ctrl.agc_window),
-      .agc_target   (out_set.ctrl.agc_target),
-      .agc_deadband (out_set.ctrl.agc_deadband),
-      .sd_assert    (out_set.ctrl.sd_assert),
-      .sd_deassert  (out_set.ctrl.sd_deassert),
+      .trimmed      (trimmed),
+      .stage_gain   (stage_gain),
+      .stage_offset (stage_offset),
+      .out_valid    (out_blk.valid),
+      .out_tag      (out_blk.tag),
       .vga_code     (vga_code),
-      .signal_detect(signal_detect)
+      .signal_detect(signal_detect),
+      .offset       (offset)
   );
+
+  // LANE GROUPS
+  // Lane k is trimmed with the table entry of slice position k mod 32
+  for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
+    localparam int unsigned FIRST = group * COPY_LANES;
+    localparam int unsigned COUNT = (LANES - FIRST < COPY_LANES) ? LANES - FIRST : COPY_LANES;
+
+    logic [COUNT-1:0][GAIN_W-1:0] gain;
+    logic [COUNT-1:0][ OFS_W-1:0] lane_offset;
+
+    for (genvar lane = 0; lane < COUNT; lane++) begin : g_lane
+      assign gain[lane]        = stage_gain[(FIRST+lane)%SLICES];
+      assign lane_offset[lane] = stage_offset[(FIRST+lane)%SLICES];
+    end
+
+    stg_trim_lanes #(
+        .LANES(COUNT)
+    ) u_lanes (
+        .clk_dsp  (clk_dsp),
+        .rst_dsp_n(rst_dsp_n),
+        .in_valid (in_blk.valid),
+        .in_data  (in_blk.data[FIRST+:COUNT]),
+        .gain     (gain),
+        .offset   (lane_offset),
+        .trimmed  (trimmed[FIRST+:COUNT]),
+        .out_data (out_blk.data[FIRST+:COUNT])
+    );
+  end
 
 endmodule
