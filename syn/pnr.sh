@@ -11,7 +11,9 @@ work=$(cd "$work" && pwd)
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # A unit that has been routed before only has its report read again, unless PNR_FORCE is
-# set. PNR_THREADS bounds the threads of every OpenROAD step.
+# set. PNR_THREADS bounds the threads of every OpenROAD step. UNITS selects lines of the
+# list by pattern. Every unit has its own folders, so two runs with disjoint UNITS can
+# share the build folder.
 grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}" | while read -r top variant label params; do
   name=${top}_${variant}_${label}
   echo "== $name"
