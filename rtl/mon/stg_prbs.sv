@@ -25,27 +25,42 @@ module stg_prbs
   localparam logic [PRBS_ERR_W-1:0] ERRORS_MAX = '1;
   localparam logic [PRBS_BITS_W-1:0] BITS_MAX = '1;
 
+  // Generator polynomials x^LENGTH + x^TAP + 1
+  localparam int unsigned PRBS7_LENGTH = 7;
+  localparam int unsigned PRBS7_TAP = 6;
+  localparam int unsigned PRBS15_LENGTH = 15;
+  localparam int unsigned PRBS15_TAP = 14;
+  localparam int unsigned PRBS31_LENGTH = 31;
+  localparam int unsigned PRBS31_TAP = 28;
+
   typedef logic [PRBS_STATE_W-1:0] state_t;
+  typedef logic [BITS-1:0][PRBS_STATE_W-1:0] mask_table_t;
 
   // State bit k holds the stream bit k + 1 places before the block. The mask of bit i of
-  // the block marks the state bits whose sum gives it.
-  function automatic state_t continuation(int unsigned length, int unsigned tap,
-                                          int unsigned index);
+  // the block marks the state bits whose sum gives it. All masks come from one pass of the
+  // generator through the block, because stepping it again from bit 0 for every bit makes
+  // elaboration grow with the square of the lane count.
+  function automatic mask_table_t continuation_masks(int unsigned length, int unsigned tap);
     state_t history[PRBS_STATE_W];
     state_t fresh;
+    mask_table_t masks;
     for (int unsigned k = 0; k < PRBS_STATE_W; k++) begin
       history[k] = state_t'(1) << k;
     end
-    fresh = '0;
-    for (int unsigned step = 0; step <= index; step++) begin
+    for (int unsigned index = 0; index < BITS; index++) begin
       fresh = history[length-1] ^ history[tap-1];
       for (int unsigned k = PRBS_STATE_W - 1; k > 0; k--) begin
         history[k] = history[k-1];
       end
-      history[0] = fresh;
+      history[0]   = fresh;
+      masks[index] = fresh;
     end
-    return fresh;
+    return masks;
   endfunction
+
+  localparam mask_table_t MASK_TABLE_7 = continuation_masks(PRBS7_LENGTH, PRBS7_TAP);
+  localparam mask_table_t MASK_TABLE_15 = continuation_masks(PRBS15_LENGTH, PRBS15_TAP);
+  localparam mask_table_t MASK_TABLE_31 = continuation_masks(PRBS31_LENGTH, PRBS31_TAP);
 
   function automatic logic [COUNT_W-1:0] count_ones(logic [BITS-1:0] value);
     logic [COUNT_GROUPS-1:0][GROUP_COUNT_W-1:0] partial;
@@ -88,9 +103,9 @@ module stg_prbs
   assign reference = sync_q ? generator_q : previous_q;
 
   for (genvar i = 0; i < BITS; i++) begin : g_expected
-    localparam state_t MASK_7 = continuation(7, 6, i);
-    localparam state_t MASK_15 = continuation(15, 14, i);
-    localparam state_t MASK_31 = continuation(31, 28, i);
+    localparam state_t MASK_7 = MASK_TABLE_7[i];
+    localparam state_t MASK_15 = MASK_TABLE_15[i];
+    localparam state_t MASK_31 = MASK_TABLE_31[i];
 
     always_comb begin
       case (poly)
