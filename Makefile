@@ -45,8 +45,8 @@ $(BUILD)/lint/%_wall16.ok: $(RTL_FILES) rtl/lint.vlt
 	$(VERILATOR) --lint-only -Wall $(LINT_RTL) -GLANES=16
 	@touch $@
 
-# The checkers are linted at 16 lanes: at 160 Verilator spends eight CPU minutes elaborating
-# the datapath again, and every 160-lane top bench compiles them anyway.
+# The checkers are linted at 16 lanes: the LR rule below with -GLANES=160 took 84 CPU s, most
+# of it elaborating the datapath again, and every 160-lane top bench compiles them anyway.
 $(BUILD)/lint/%_sva.ok: $(RTL_FILES) rtl/lint.vlt
 	@mkdir -p $(@D)
 	$(VERILATOR) --lint-only $(LINT_RTL) -f rtl/sva_$*.f -GLANES=16
