@@ -415,6 +415,106 @@ Checked and found to hold: widths and accumulator ranges at 16, 32 and 160 lanes
 against the step, level dither of about 0.45 LSB rms after convergence, and tagged updates
 across a commit.
 
+Revision of the in-reset handshakes (draft)
+-------------------------------------------
+
+The revision of the in-reset flag and request handshakes in the specification (Clocks and
+resets) was designed against the ``regs_cdc`` counterexample and the cases worked by hand
+there. The findings below were hit while it was designed and have not been reviewed yet.
+No RTL has changed, so nothing below is covered by a test or a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - HS-1
+     - high
+     - After the second DSP reset of the counterexample the DSP side samples a
+       ``dsp_rst_seen`` that still answers the first reset (step 34) and clears its flag on
+       it at step 44, so it turns ready before the configuration side has seen the reset.
+     - The flag is 0 during the reset and is raised only once the seen has been sampled low
+       after it. The seen synchronizer resets to 1 so that its reset value is never taken
+       for a low.
+     - None (the ``every reset seen`` obligation)
+   * - HS-2
+     - high
+     - The sender withdraws a raised request when ready drops, and the receiver serves it
+       from its synchronizer. The acknowledge then completes the next request (steps 48 to
+       66).
+     - The sender lowers a request only on its answer or its own reset. The receiver
+       decides every request, and refuses one that is high when it first becomes ready
+       after a DSP reset. Commands and the histogram readout return a served bit.
+     - None (``no stale acknowledge``, ``no duplicate``)
+   * - HS-3
+     - high
+     - A first draft let the receiver arm on any low after its reset and refuse a high
+       request at once. A DSP reset that drops an acknowledge the configuration side has
+       just taken lets it raise the next request in the gap. The refusal meant for the old
+       request can then answer the new one while the receiver, having seen the low, serves
+       it.
+     - The receiver decides only when the DSP side is first ready, which comes after the
+       configuration side has answered a flag raised after the reset. By then it has
+       sampled ``dsp_ready`` low and every old acknowledge low and changes no request.
+     - None (``not-served answer``)
+   * - HS-4
+     - medium
+     - A second draft kept the flag at 1 during the reset and lowered it again when the
+       seen was already high. After every reset longer than the crossing the other side
+       has answered, so the flag fell early and the configuration side turned ready while
+       the DSP side was not. The first request software made after a long DSP reset was
+       then refused.
+     - The flag is low during the reset (HS-1), and the configuration side waits for the
+       synchronized ``dsp_ready``, so the DSP side is always ready first.
+     - None (cover point for a refusal)
+   * - HS-5
+     - medium
+     - The ``apb_rst_seen`` variant opens a one-cycle ready window, because
+       ``apb_rst_seen`` falls on the DSP reset edge while the DSP flag is still crossing.
+       Worked by hand, the current design serves the withdrawn request only if a stale
+       ``dsp_rst_seen`` also makes the DSP side ready early, as in HS-1.
+     - The window cannot be closed with 2-flop synchronizers. A request raised in it is
+       kept and refused.
+     - None
+   * - HS-6
+     - medium
+     - A command is served in its PENDING cycle. After an APB reset a command held on two
+       DSP edges before the fall of its request is served with no answer, and the
+       configuration side has forgotten it.
+     - None. The specification states the outcome and bounds it to ``SYNC_STAGES`` + 1
+       DSP edges after the reset.
+     - None (``none served in reset``)
+   * - HS-7
+     - low
+     - CMD_STATUS and HIST_DATA have no way to report a request that was accepted but not
+       served.
+     - CMD_STATUS[20:16] and HIST_DATA[30].
+     - None
+   * - HS-8
+     - low
+     - ``a_done_served`` is checked by BMC to depth 60 only, and the proof states no
+       progress.
+     - The specification lists the properties that ``regs_cdc`` must state, to be proved
+       by PDR, and the cover points that keep them from holding vacuously.
+     - None
+
+Open points:
+
+* A commit answered DONE just before a DSP reset stays DONE in COMMIT_STATUS while
+  ``active_valid`` is 0. Software must read both.
+* A request raised after a DSP reset but before the configuration side knows of it is
+  refused, although the DSP side could serve it. Serving it needs an arming rule whose
+  decision point is harder to argue.
+* The bounds are in edges of both clocks. The progress property needs a fairness
+  assumption on the free clocks of the proof, which the proof must add for that property
+  only.
+* The tables assume a fixed ratio of 5 to 3 and one edge of metastable delay where it is
+  named. Other ratios were not worked.
+
 Mutant table
 ------------
 
