@@ -234,7 +234,8 @@ clock.
 
 Each side runs the same flag state for its own reset. The synchronizer that brings the
 other side's seen into the flag state resets to 1, so that it shows 0 only once it holds a
-real sample taken after the reset.
+real sample taken after the reset. The synchronizers of the two flags and of
+``dsp_ready`` reset to 0.
 
 .. list-table:: Flag states of the side that was reset
    :header-rows: 1
@@ -256,19 +257,23 @@ real sample taken after the reset.
      - 1
      - WAIT on the next reset
 
-The flag is held low during the reset and until the other side's seen has been sampled
-low after it. A seen still high from an earlier reset therefore can never be taken as the
-answer to this one, and a long reset needs no extra round. The state is two flip-flops,
-the flag and the ready bit, so both crossing levels are flip-flop outputs.
+The flag is held low during the reset and until the other side's seen has been sampled low
+after it. A seen still high from an earlier reset therefore can never be taken as the
+answer to this one, and a long reset needs no extra round. The seen may still rise once
+after that low on the flag of an earlier reset that was in the other side's synchronizer.
+That earlier state never reached DONE and answered nothing, so taking the rise as the
+answer is harmless. The state is two flip-flops, the flag and the ready bit, so both
+crossing levels are flip-flop outputs.
 
 The configuration side learns of a DSP reset first from ``dsp_ready``, which falls on the
 reset edge, and then from the flag, which the DSP side holds until it has been answered
-however short the reset was and whether or not ``pclk`` runs. ``active_valid`` is cleared on
-every ``pclk`` edge at which the synchronized ``dsp_ready`` is 0. A DONE commit answer can
-only be taken after ``dsp_ready`` has been sampled high, because the acknowledge rises
-later than it, so the clear never hides a commit of the new DSP state. The DSP side learns
-of an APB reset first from the fall of the requests, which cancels every software commit
-that has not flipped (see `Commits`_), and then from the flag.
+however short the reset was and whether or not ``pclk`` runs. ``active_valid`` is cleared
+on every ``pclk`` edge at which the synchronized ``dsp_ready`` is 0, also when a commit
+answer is taken on that edge. A DONE commit answer can only be taken after ``dsp_ready``
+has been sampled high, because the acknowledge rises later than it, so the clear never
+hides a commit of the new DSP state. The DSP side learns of an APB reset first from the
+fall of the requests, which cancels every software commit that has not flipped (see
+`Commits`_), and then from the flag.
 
 The configuration side is ready when its flag state is DONE, the synchronized
 ``dsp_ready`` is 1, and the synchronized ``dsp_rst_flag``, ``dsp_rst_seen`` and the
