@@ -328,7 +328,8 @@ synchronized acknowledge has been high on two edges and reads the result on the 
 
 The sender never lowers a raised request before its answer except by its own reset. In
 particular neither a DSP reset nor a drop of ready withdraws it. The request is busy in
-REQUEST and RELEASE.
+REQUEST and RELEASE. An event clear has no write of its own to refuse, so it waits in its
+pending bit until the sender can start.
 
 .. list-table:: Request receiver (DSP side)
    :header-rows: 1
