@@ -515,6 +515,458 @@ Open points:
 * The tables assume a fixed ratio of 5 to 3 and one edge of metastable delay where it is
   named. Other ratios were not worked.
 
+Review of the in-reset handshake revision
+-----------------------------------------
+
+We reviewed the revision of the in-reset flag and request handshakes in the specification
+(Clocks and resets) before its RTL is written. Every case below was worked by hand on edges
+of both clocks at 200 MHz and 332.03 MHz, with each synchronizer taking two or three edges
+of its destination clock. The rules as written were also run in a scratch cycle model kept
+outside the repository. It has free clock phases and ratios, stops of ``pclk``, random
+resets of both sides, and a first synchronizer stage that takes the old or the new value,
+bit by bit, of a level that changed just before its edge. It has one command port with a
+served bit and eight bits of returned data. It checks that every answer was raised for the
+request held, that a served answer was served and carries its own data, that a not-served
+answer was not served since the last DSP reset and that no request is served twice, and
+that both sides recover within the bounds of the specification. It models neither the commit sequence nor the event clears
+nor several receivers sharing ``apb_rst_seen``. Nothing here has been simulated on RTL or
+proved, and the ids continue those of the draft findings above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - HS-9
+     - high
+     - A DSP reset falls on the ``pclk`` edge that takes the second sample of a raised
+       acknowledge (first table below). The reset lowers the acknowledge, the served bit,
+       the commit result and the returned data on one edge. The acknowledge sample
+       resolves to 1 and each data bit resolves to its old or its reset value, so the
+       answer is taken as served with a mix of both. A SNAPSHOT then loads a torn status
+       and sets CMD_STATUS[8]. The rule that the result is held while the acknowledge is
+       high does not help, because the sender reads the acknowledge after it has fallen.
+       The model hits this case at 200 MHz and 332.03 MHz.
+     - The DSP side keeps every value returned with an acknowledge (commit result, served
+       bit, snapshot, histogram count) through ``rst_dsp_n`` and changes it only on the
+       edge that raises an acknowledge. These registers hold no control state and are
+       read only behind an acknowledge, so they need no reset. With this change the model
+       found no failure.
+     - None. An ``answer data`` property (the data taken with a served answer is the data
+       raised with that acknowledge), on the synchronizer model of HS-10
+   * - HS-10
+     - medium
+     - The proof obligations do not ask for a synchronizer delay of three edges.
+       ``regs_cdc`` uses ``stg_sync_2ff`` as it is, so every crossing takes exactly two
+       edges and no sample is ever torn. HS-9 and HS-11 need a metastable sample, and the
+       cases of the revision that name one edge of metastable delay cannot be reached by
+       the proof.
+     - In the proof only, the first stage of every synchronizer may keep its old value
+       for one more edge, bit by bit, on an edge at which its input has changed. The
+       properties are stated on that model, and a cover point reaches a torn sample of a
+       multi-bit crossing.
+     - None (``regs_cdc``)
+   * - HS-11
+     - low
+     - After an APB reset a command can still be served from the synchronizer, which the
+       revision bounds to ``SYNC_STAGES`` + 1 DSP edges. When the first DSP edge after the
+       reset samples the falling request as 1, the receiver is pending after the third
+       edge and the command takes effect on the fourth (second table below). The model
+       gives the same largest count.
+     - State the bound as the edge on which the effect is registered, ``SYNC_STAGES`` + 2
+       DSP edges after the reset, in the outcome table and in the ``none served in
+       reset`` property. ``COPY_WAIT`` = 4 still covers a commit copied on the last of
+       these edges, because its receiver reads the request low on that edge and the
+       commit is cancelled on the next.
+     - None (``none served in reset``, on the model of HS-10)
+   * - HS-12
+     - low
+     - The revision argues that a late seen rise comes from an earlier state that never
+       reached DONE. With three DSP resets close together it can come from one that did
+       (third table below). The second state of the revision's own case of two DSP resets
+       reaches DONE at d11, and its flag pulse raises the seen again at p8. A third reset
+       at d12 takes that rise as its answer and reaches DONE at d16. The outcome is
+       correct, because the configuration side is not ready on any edge from p2 to p12,
+       and the model found no failure in bursts of DSP resets a few cycles apart.
+     - Drop the reason from the specification. We have no short argument that replaces
+       it, so the proof must reach the case: a cover point for DONE on a seen raised by
+       the flag of a state that reached DONE, with the safety properties proved while it
+       is reachable.
+     - None (cover point in ``regs_cdc``)
+   * - HS-13
+     - low
+     - Two proof obligations fail on the revision as written. In ``active bank``, "sampled
+       ``dsp_ready`` low" read as the first synchronizer stage fails on the revision's
+       own case of a DSP reset at d9: R is sampled 0 at p6, and ``active_valid`` still
+       rises at p7 on the DONE raised before the reset. In ``not-served answer``, a commit
+       that the sequencer aborts (``sw_abort``) is answered ABORTED through ANSWER, which
+       an observer that marks every ANSWER as served counts as a served id.
+     - ``active bank`` is stated on the synchronized ``dsp_ready``. The observer marks a
+       commit served when it flips, and a command or histogram read when the receiver
+       serves it.
+     - None (``regs_cdc``)
+   * - HS-14
+     - low
+     - The revision does not say what a not-served answer does to the returned values.
+       On the present done path a refused SNAPSHOT would load the snapshot registers and
+       set CMD_STATUS[8], and a refused histogram read would load HIST_DATA[15:0].
+     - A not-served answer ends the request (busy falls, HIST_DATA[31] is set with [30])
+       and leaves the snapshot registers, CMD_STATUS[8] and HIST_DATA[15:0] unchanged.
+     - None (a directed test of a refused SNAPSHOT and histogram read)
+   * - HS-15
+     - low
+     - The cost of +15 flip-flops adds up, but 14 of them are synchronizer flip-flops. The
+       revision adds seven synchronizers (``dsp_ready`` and six served bits) and removes
+       none. A mark set by the sender when the synchronized ``dsp_ready`` is 0 while its
+       request is raised cannot replace the served bits as the revision stands, because
+       HS-16 refuses a request that no such edge covers.
+     - The cost table counts the synchronizers apart from the other flip-flops. With the
+       rule of HS-16 the model found no wrong mark, so the mark could save 18 flip-flops
+       and six synchronizers once it has been argued.
+     - None
+   * - HS-16
+     - low
+     - The revision states that the DSP side is always ready first, so that after a DSP
+       reset only a request started before the configuration side knew of it is refused.
+       This does not hold when two APB resets come during the DSP flag handshake and
+       the DSP clock is slower than ``pclk`` (fourth table below, 500 MHz and 83.3 MHz,
+       found by the model). A late ``apb_rst_seen`` ends the second APB handshake, and the
+       configuration side turns ready between two seen pulses while the DSP side still
+       holds the second flag. Its receivers, still in WAIT since the DSP reset, then
+       refuse a START written with COMMIT_STATUS.ready at 1. The outcome meets the
+       requirements (answered as not served), and we did not find the gap at 200 MHz and
+       332.03 MHz.
+     - The receivers decide on the first edge at which the DSP flag state is DONE, whatever
+       the APB flag. A request still in a synchronizer from before an APB reset is then
+       refused and its acknowledge falls before ``apb_rst_seen`` rises, and a request
+       raised in the gap waits and is served. The ``none served in reset`` property then
+       allows a refusal in DONE while the side is not ready, and the statement on which
+       side is ready first is corrected. The model found no failure with this rule.
+     - None (cover point for ready on the configuration side while the DSP side is not)
+
+**HS-9, a DSP reset on the second acknowledge sample.** A SNAPSHOT is written at p2 and
+both sides are ready. The grid is that of the revision, with ``pclk`` edges every 5 ns and
+DSP edges every 3 ns, and d10 and p6 fall together at 30 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 41 41
+
+   * - ns
+     - edge
+     - configuration side
+     - DSP side
+   * - 10
+     - p2
+     - request raised
+     - 
+   * - 21
+     - d7
+     - 
+     - request read high on two edges (d4, d5): PENDING
+   * - 24
+     - d8
+     - 
+     - snapshot register loaded, acknowledge and served bit raised
+   * - 25
+     - p5
+     - acknowledge sampled 1
+     - 
+   * - 30
+     - d10, p6
+     - acknowledge, served bit and snapshot sampled while they change. The acknowledge
+       resolves to 1, each snapshot bit to its old or its reset value
+     - DSP reset: acknowledge, served bit and snapshot register 0, WAIT
+   * - 39
+     - d13
+     - 
+     - S sampled 0 at d11: RAISED
+   * - 40
+     - p8
+     - acknowledge read high on two edges (p5, p6): answer taken as served, snapshot
+       registers loaded with the torn sample of p6, CMD_STATUS[8] set, request falls
+     - 
+   * - 57
+     - d19
+     - 
+     - S sampled 1 at d17: DONE
+   * - 60
+     - d20
+     - 
+     - request read low: IDLE
+
+With the fix of HS-9 the p6 sample holds the snapshot of d8 whatever the acknowledge
+resolves to, so the answer is either taken with that snapshot or refused after the reset.
+
+**HS-11, a command served four DSP edges after an APB reset.** START is written at p2. The
+DSP edges lie 0.1 ns after the grid, so d5 (15.1 ns) samples the request just after
+``presetn`` lowers it at p3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 41 41
+
+   * - ns
+     - edge
+     - configuration side
+     - DSP side
+   * - 10
+     - p2
+     - request raised
+     - 
+   * - 12.1
+     - d4
+     - 
+     - request sampled 1
+   * - 15
+     - p3
+     - APB reset: request low and forgotten
+     - 
+   * - 15.1
+     - d5
+     - 
+     - first edge after the reset. The falling request resolves to 1
+   * - 18.1
+     - d6
+     - 
+     - request sampled 0
+   * - 21.1
+     - d7
+     - 
+     - samples of d4 and d5 read high: PENDING, command pulse asserted
+   * - 24.1
+     - d8
+     - 
+     - the sequencer takes START, which is the fourth DSP edge after the reset. The sample
+       of d6 is read low: IDLE, no acknowledge
+
+Without the metastable sample at d5 this request is sampled high on d4 only and is never
+served, and a request sampled high on two edges before the reset takes effect by the third
+edge.
+
+**HS-12, three DSP resets close together.** The first two resets are those of the
+revision's case (d1 and d6), and a third follows at d12, one edge after the second state
+reached DONE. A request raised before d1 is still high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 41 41
+
+   * - ns
+     - edge
+     - configuration side
+     - DSP side
+   * - 3
+     - d1
+     - 
+     - first reset: WAIT, F = 0, R = 0
+   * - 12
+     - d4
+     - 
+     - S sampled 0 at d2: RAISED, F = 1
+   * - 18
+     - d6
+     - 
+     - second reset: WAIT, F = 0
+   * - 25
+     - p5
+     - S rises (F sampled 1 at p3)
+     - 
+   * - 27
+     - d9
+     - 
+     - S sampled 0 at d7: RAISED, F = 1
+   * - 33
+     - d11
+     - 
+     - S sampled 1 at d9: DONE, F falls, R = 1
+   * - 36
+     - d12
+     - 
+     - third reset: WAIT, F = 0, R = 0. No receiver has decided yet
+   * - 40
+     - p8
+     - S rises again (the F pulse of 27 to 33 ns sampled at p6)
+     - 
+   * - 45
+     - d15, p9
+     - S falls
+     - S sampled 0 at d13 (39 ns): RAISED, F = 1
+   * - 48
+     - d16
+     - 
+     - S sampled 1 at d14 (42 ns): DONE on the rise of p8, F falls, R = 1
+   * - 51
+     - d17
+     - 
+     - the receivers find the request high: REFUSE
+   * - 65
+     - p13
+     - ready. From p2 to p12 R was read as 0, or S or the synchronized F was 1, on every
+       edge
+     - 
+
+**HS-16, two APB resets during the DSP flag handshake.** ``pclk`` runs at 500 MHz and
+``clk_dsp`` at 83.3 MHz. Times count from the release of a DSP reset, and no request is
+raised before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 41 41
+
+   * - ns
+     - edge
+     - configuration side
+     - DSP side
+   * - 24
+     - DSP
+     - 
+     - S sampled 0: RAISED, F = 1
+   * - 29
+     - pclk
+     - S rises
+     - 
+   * - 33
+     - pclk
+     - first APB reset: WAIT, S = 0
+     - 
+   * - 41
+     - pclk
+     - SD read 0: RAISED, FA = 1, and S rises again
+     - 
+   * - 48
+     - DSP
+     - 
+     - FA sampled 1
+   * - 57
+     - pclk
+     - second APB reset, two edges long: WAIT, FA = 0
+     - 
+   * - 60
+     - DSP
+     - 
+     - FA sampled 0
+   * - 65
+     - pclk
+     - SD read 0: RAISED, FA = 1
+     - 
+   * - 72
+     - DSP
+     - 
+     - S read 1 (sampled at 48): DONE, F falls, R = 1. SD set on the FA sample of 48, a
+       late answer to the first flag. FA sampled 1
+   * - 77
+     - pclk
+     - SD read 1: DONE, FA falls
+     - 
+   * - 84
+     - DSP
+     - 
+     - SD cleared on the FA sample of 60
+   * - 89
+     - pclk
+     - SD read 0 and R read 1: ready
+     - 
+   * - 91
+     - pclk
+     - START written, request raised
+     - 
+   * - 96
+     - DSP
+     - 
+     - SD set again on the FA sample of 72. The side is not ready, so the receivers are
+       still in WAIT
+   * - 99
+     - pclk
+     - SD read 1: not ready, START busy
+     - 
+   * - 108
+     - DSP
+     - 
+     - SD cleared on the FA sample of 84: ready
+   * - 120
+     - DSP
+     - 
+     - the START receiver finds the request high: REFUSE, not served
+
+Outcome of each case asked for by the review, under the revision as written:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - case
+     - outcome
+     - meets the requirements
+   * - DSP reset while a request is raised or crossing
+     - refused once the DSP side is ready again (commit ABORTED)
+     - yes
+   * - DSP reset while the acknowledge is high
+     - served if the sender took it before it fell, otherwise refused. The data of a
+       served answer can be torn
+     - no (HS-9)
+   * - DSP reset while the acknowledge crosses back
+     - served. A request started before ``dsp_ready`` is read low is refused
+     - yes
+   * - APB reset in any phase
+     - forgotten. A command is served at most once from the synchronizer, a commit that
+       has not flipped is cancelled, one that has flipped drains, and no acknowledge
+       outlives the flag handshake
+     - yes, with the bound of HS-11
+   * - two DSP resets within a synchronizer delay
+     - answered as one or as two. With a third, see HS-12
+     - yes
+   * - two APB resets within a synchronizer delay
+     - a late seen keeps the second WAIT (the revision's case), and the requests are low
+       throughout. With a slower DSP clock a late seen can end the second handshake
+       early (HS-16)
+     - yes
+   * - resets of both sides overlapping
+     - both handshakes run at once and nothing is served
+     - yes
+   * - a request raised on the first edge allowed after a reset
+     - after an APB reset the DSP side turns ready on the edge that clears
+       ``apb_rst_seen``, before the configuration side can read it low. After a DSP reset
+       the receivers decide on the edge after DONE from a request sample taken before
+       DONE, and the request can rise only after the configuration side has read
+       ``dsp_ready`` high. Served with its own acknowledge
+     - yes
+   * - START and a commit in flight together
+     - possible, because a CMD write is refused only by a busy command. A DSP reset
+       refuses both, in either order. After an APB reset START can still be served from
+       its synchronizer and takes the sequencer out of idle, the commit is cancelled
+       before its flip or drains, ``apb_rst_seen`` waits for the drain, and the
+       sequencer's own commit waits until the software commit has drained. Without a
+       reset a served START aborts a commit still waiting for its flip, with its own
+       acknowledge
+     - yes (HS-13 for the observer)
+   * - a reset released while the other side's flag or seen is in its synchronizer
+     - the seen synchronizer resets to 1, so a stale low is never read. A stale high
+       holds WAIT until a real low, and a stale rise after that low is taken as the
+       answer (HS-12)
+     - yes
+   * - ``pclk`` stopped during the DSP flag handshake
+     - the DSP side stays in RAISED and handles no request until ``pclk`` returns, while
+       the sequencer's own commits go on
+     - yes
+
+Checked and found to hold: no deadlock, because WAIT holds the flag low so that the other
+side's seen falls, and no seen depends on the flag state of the side that sets it. The
+settle counters can go, because a receiver decides at least ``SYNC_STAGES`` + 1 edges
+after its reset. The one-cycle window of HS-5 exists, and the request raised in it is
+refused. The flip-flop count of the cost table adds up. The command latency and the
+recovery bounds of the table held on every run of the model without a stop of ``pclk``,
+with wide margins on the recovery. The bound of a flipped commit draining across an APB
+reset (40 Td + 11 Tp) was checked by hand only.
+
+The revision can go to RTL with fixes. HS-9, HS-10 and HS-16 change the specification and
+the proof plan and must be settled before the RTL is written. HS-11 to HS-15 are changes of
+wording.
+
 Mutant table
 ------------
 
