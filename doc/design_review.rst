@@ -519,18 +519,19 @@ Review of the in-reset handshake revision
 -----------------------------------------
 
 We reviewed the revision of the in-reset flag and request handshakes in the specification
-(Clocks and resets) before its RTL is written. Every case below was worked by hand on edges
-of both clocks at 200 MHz and 332.03 MHz, with each synchronizer taking two or three edges
-of its destination clock. The rules as written were also run in a scratch cycle model kept
-outside the repository. It has free clock phases and ratios, stops of ``pclk``, random
-resets of both sides, and a first synchronizer stage that takes the old or the new value,
-bit by bit, of a level that changed just before its edge. It has one command port with a
-served bit and eight bits of returned data. It checks that every answer was raised for the
-request held, that a served answer was served and carries its own data, that a not-served
-answer was not served since the last DSP reset and that no request is served twice, and
-that both sides recover within the bounds of the specification. It models neither the commit sequence nor the event clears
-nor several receivers sharing ``apb_rst_seen``. Nothing here has been simulated on RTL or
-proved, and the ids continue those of the draft findings above.
+(Clocks and resets) before its RTL is written. The cases below were worked by hand on edges
+of both clocks, at 200 MHz and 332.03 MHz unless a case names other clocks, with each
+synchronizer taking two or three edges of its destination clock. The rules as written were
+also run in a scratch cycle model kept outside the repository. It has free clock phases and
+ratios, stops of ``pclk``, random resets of both sides, and a first synchronizer stage that
+takes the old or the new value, bit by bit, of a level that changed just before its edge.
+It has one command port with a served bit and eight bits of returned data. It checks that
+every answer was raised for the request held, that a served answer was served and carries
+its own data, that a not-served answer was not served since the last DSP reset, that no
+request is served twice, and that both sides recover within the bounds of the
+specification. It models neither the commit sequence nor the event clears nor several
+receivers sharing ``apb_rst_seen``. Nothing here has been simulated on RTL or proved, and
+the ids continue those of the draft findings above.
 
 .. list-table::
    :header-rows: 1
