@@ -260,9 +260,9 @@ real sample taken after the reset. The synchronizers of the two flags and of
 The flag is held low during the reset and until the other side's seen has been sampled low
 after it. A seen still high from an earlier reset therefore can never be taken as the
 answer to this one, and a long reset needs no extra round. The seen may still rise once
-after that low on the flag of an earlier reset that was in the other side's synchronizer.
-That earlier state never reached DONE and answered nothing, so taking the rise as the
-answer is harmless. The state is two flip-flops, the flag and the ready bit, so both
+after that low on the flag of an earlier reset that was in the other side's synchronizer,
+and it is then taken as the answer. The proof reaches this case (see `Proof
+obligations`_). The state is two flip-flops, the flag and the ready bit, so both
 crossing levels are flip-flop outputs.
 
 The configuration side learns of a DSP reset first from ``dsp_ready``, which falls on the
@@ -280,8 +280,10 @@ The configuration side is ready when its flag state is DONE, the synchronized
 synchronized ``apb_rst_seen`` are all 0. COMMIT_STATUS.ready shows this. Ready gates only
 the start of a request (commit, command, histogram read, event clear). The DSP side is
 ready when its flag state is DONE, the synchronized ``apb_rst_flag`` is 0 and
-``apb_rst_seen`` is 0. Its receivers answer requests only while it is ready. Because the
-configuration side waits for ``dsp_ready``, the DSP side is always ready first. For up to
+``apb_rst_seen`` is 0. Its receivers serve requests only while it is ready, and decide on
+the first edge at which its flag state is DONE, whatever the APB flag. Because the
+configuration side waits for ``dsp_ready``, the DSP flag state always reaches DONE first.
+For up to
 ``SYNC_STAGES`` + 1 ``pclk`` edges after a DSP reset the configuration side cannot know of
 it and may still start a request. Such a request is answered as not served.
 
@@ -296,9 +298,11 @@ Request handshake
 ~~~~~~~~~~~~~~~~~
 
 Request, acknowledge and the data they carry cross as levels. Data sent with a request is
-stable from the rise of the request until the sender has taken the answer. The result
-returned with the acknowledge (the served bit, or the commit result) is set on the edge that
-raises the acknowledge and held while it is high. The sender takes the answer when the
+stable from the rise of the request until the sender has taken the answer. Every value
+returned with an acknowledge (served bit, commit result, snapshot, histogram count)
+changes only on the edge that raises an acknowledge and is kept through ``rst_dsp_n``.
+These registers hold no control state and are not reset, so a sample taken while a DSP
+reset lowers the acknowledge is never torn. The sender takes the answer when the
 synchronized acknowledge has been high on two edges and reads the result on the second.
 
 .. list-table:: Request sender (configuration side)
@@ -340,11 +344,11 @@ pending bit until the sender can start.
      - next state
    * - WAIT
      - 0
-     - first edge the side is ready after its own reset: request high
+     - first edge at which the DSP flag state is DONE: request high
      - REFUSE
    * - WAIT
      - 0
-     - first edge the side is ready after its own reset: request low
+     - first edge at which the DSP flag state is DONE: request low
      - IDLE
    * - IDLE
      - 0
@@ -371,23 +375,25 @@ pending bit until the sender can start.
      - ``rst_dsp_n`` low
      - WAIT
 
-A request that is high when the receiver first becomes ready after a DSP reset may have
+A request that is high when the DSP flag state first reaches DONE after a DSP reset may have
 been raised before that reset, so it is refused whatever its age. The configuration side
 changes a request only on an answer or on its own reset. By the edge at which it answers
 the DSP flag it has sampled ``dsp_ready`` low and every acknowledge of the old DSP state
 low, so it changes no request after that until the new DSP state answers. A receiver that
-decides when the DSP side first becomes ready therefore decides on the request that the
+decides when the DSP flag state first reaches DONE therefore decides on the request that the
 configuration side holds. A receiver in PENDING that stops being ready serves nothing and
 waits for the request to fall. A command is served in its PENDING cycle, so a command
 whose request falls in that cycle (its sender was reset) is served without an answer. The
 commit receiver refuses with result ABORTED. The event clear receivers return no served
 bit, because a refused clear follows a DSP reset that has already cleared the sticky
-event.
+event. A request still in a synchronizer from before an APB reset is also refused there, and
+its acknowledge falls before ``apb_rst_seen`` rises.
 
 The served bit is new for the commands and the histogram readout. A command answered as not
 served sets its bit in CMD_STATUS[20:16], and a histogram read answered as not served sets
-HIST_DATA[30]. A request that is refused at its write (busy or not ready) returns PSLVERR as
-before.
+HIST_DATA[30]. A not-served answer ends the request (busy falls, HIST_DATA[31] is set with
+[30]) and leaves the snapshot registers, CMD_STATUS[8] and HIST_DATA[15:0] unchanged. A
+request that is refused at its write (busy or not ready) returns PSLVERR as before.
 
 Outcome of a request under resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -419,8 +425,9 @@ is still high).
        refused
    * - APB
      - raised or crossing
-     - forgotten by the configuration side. The DSP side serves it at most once, and only
-       while it is still in its synchronizer. A software commit that has not flipped is
+     - forgotten by the configuration side. The DSP side serves it at most once, only while
+       it is still in its synchronizer, with its effect registered at most ``SYNC_STAGES``
+       + 2 DSP edges after the reset. A software commit that has not flipped is
        cancelled
    * - APB
      - served or acknowledge crossing
@@ -512,9 +519,12 @@ Proof obligations
 ~~~~~~~~~~~~~~~~~
 
 The ``regs_cdc`` proof must state the following properties on two free clocks with free
-resets. An observer that only the formal tool can build counts the rises of each request
-(its id), records on the DSP side the id of every request served and of every acknowledge
-raised, and keeps a served mark per id that no reset clears.
+resets. In the proof only, the first stage of every synchronizer may keep the old value of
+a bit for one more edge on an edge at which its input has changed. An observer that only the
+formal tool can build counts the rises of each request (its id), records on the DSP side
+the id of every request served and of every acknowledge raised, and keeps a served mark per
+id that no reset clears. It marks a commit served when it flips, and a command or
+histogram read when its receiver serves it.
 
 .. list-table::
    :header-rows: 1
@@ -529,6 +539,8 @@ raised, and keeps a served mark per id that no reset clears.
    * - not-served answer
      - an answer taken as not served (commit ABORTED) has an id that the DSP side has not
        served since its last reset
+   * - answer data
+     - the data taken with a served answer is the data raised with that acknowledge
    * - no duplicate
      - the DSP side serves each id at most once, and the configuration side takes at most
        one answer for each id
@@ -536,14 +548,14 @@ raised, and keeps a served mark per id that no reset clears.
      - a request is answered, or its sender is reset, before the next request of the same
        port is raised
    * - none served in reset
-     - the DSP side serves or refuses only while ``rst_dsp_n`` is high and it is ready, and
-       serves a request whose sender was reset only within ``SYNC_STAGES`` + 1 DSP edges
-       of that reset
+     - the DSP side serves only while ``rst_dsp_n`` is high and it is ready, refuses only
+       while its flag state is DONE, and registers the effect of a request whose sender
+       was reset at most ``SYNC_STAGES`` + 2 DSP edges after that reset
    * - every reset seen
      - the DSP side enters DONE only after a rise of ``dsp_rst_seen`` that follows the last
        release of ``rst_dsp_n``, and the configuration side likewise for ``apb_rst_seen``
    * - active bank
-     - once the configuration side has sampled ``dsp_ready`` low, ``active_valid`` rises
+     - once the synchronized ``dsp_ready`` has been 0, ``active_valid`` rises
        only on a DONE answer raised after the DSP reset
    * - progress
      - with each clock rising at least once in every R global steps (an assumption of this
@@ -551,8 +563,10 @@ raised, and keeps a served mark per id that no reset clears.
        request is answered within the bounds above expressed in R-step intervals
 
 Cover statements must reach WAIT with the seen still high on each side, a refusal, a
-request served after a DSP reset and a commit answer taken within ``SYNC_STAGES`` + 1
-``pclk`` edges after a DSP reset, so that no property holds for want of a trace. The
+request served after a DSP reset, a commit answer taken within ``SYNC_STAGES`` + 1
+``pclk`` edges after a DSP reset, a torn sample of a multi-bit crossing, DONE on a seen
+raised by the flag of a state that reached DONE, and the configuration side ready while
+the DSP side is not, so that no property holds for want of a trace. The
 properties other than progress are safety properties and should be proved by ``abc pdr``
 rather than bounded.
 
