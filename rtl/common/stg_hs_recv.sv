@@ -1,27 +1,29 @@
 // Acknowledge side of a four-phase level handshake from another clock domain.
-module stg_hs_recv
-  import stg_pkg::SYNC_STAGES;
-(
+module stg_hs_recv (
     input  logic clk,
     input  logic rst_n,
+    input  logic decide,     // own in-reset flag state is DONE
     input  logic ready,      // both in-reset flag handshakes have completed
     input  logic req_async,
-    input  logic respond,    // raise the acknowledge for the pending request
+    input  logic respond,    // serve the pending request and raise the acknowledge
     output logic ack,
-    output logic pending     // request seen and its data settled
+    output logic pending,    // request seen and its data settled, may be served now
+    output logic answer,     // this edge raises the acknowledge
+    output logic served,     // with answer: 1 served, 0 refused
+    output logic quiet       // acknowledge low and request seen low
 );
-  typedef enum logic [1:0] {
-    RECV_DISARMED,
+  typedef enum logic [2:0] {
+    RECV_WAIT,
     RECV_IDLE,
     RECV_PENDING,
-    RECV_ACK
+    RECV_ANSWER,
+    RECV_REFUSE
   } recv_state_e;
 
   recv_state_e state_q;
   logic req_sync;
   logic req_held_q;
-  logic [SYNC_STAGES-1:0] settle_q;  // ones once the synchronizer holds real samples
-  logic settled;
+  logic refuse;
 
   // REQUEST SYNCHRONIZER
   stg_sync_2ff #(
@@ -36,27 +38,32 @@ module stg_hs_recv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_held_q <= 1'b0;
-      settle_q   <= '0;
     end else begin
       req_held_q <= req_sync;
-      settle_q   <= {settle_q[SYNC_STAGES-2:0], 1'b1};
     end
   end
 
-  assign settled = settle_q[SYNC_STAGES-1];
+  // DECISIONS
+  // A request high on the first DONE edge after a reset may be older than the reset, so it
+  // is refused whatever its age.
+  assign refuse  = (state_q == RECV_WAIT) && decide && req_sync;
+  assign pending = (state_q == RECV_PENDING) && ready;
+  assign answer  = refuse || (pending && req_sync && respond);
+  assign served  = !refuse;
+  assign quiet   = !ack && !req_sync;
 
   // STATE
-  // A request still high from before a reset is never served, because the receiver arms
-  // only after it has seen the request low. The low may be seen while not ready, so that
-  // a request raised as soon as the other side turns ready cannot race the arming.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= RECV_DISARMED;
+      state_q <= RECV_WAIT;
       ack <= 1'b0;
     end else begin
       unique case (state_q)
-        RECV_DISARMED: begin
-          if (settled && !req_sync) begin
+        RECV_WAIT: begin
+          if (refuse) begin
+            state_q <= RECV_REFUSE;
+            ack <= 1'b1;
+          end else if (decide) begin
             state_q <= RECV_IDLE;
           end
         end
@@ -66,32 +73,25 @@ module stg_hs_recv
           end
         end
         RECV_PENDING: begin
-          if (!ready) begin
-            state_q <= RECV_DISARMED;
-          end else if (!req_sync) begin
+          if (!req_sync) begin
             state_q <= RECV_IDLE;
-          end else if (respond) begin
-            state_q <= RECV_ACK;
+          end else if (answer) begin
+            state_q <= RECV_ANSWER;
             ack <= 1'b1;
           end
         end
-        RECV_ACK: begin
-          if (!ready) begin
-            state_q <= RECV_DISARMED;
-            ack <= 1'b0;
-          end else if (!req_sync) begin
+        RECV_ANSWER, RECV_REFUSE: begin
+          if (!req_sync) begin
             state_q <= RECV_IDLE;
             ack <= 1'b0;
           end
         end
         default: begin
-          state_q <= RECV_DISARMED;
+          state_q <= RECV_WAIT;
           ack <= 1'b0;
         end
       endcase
     end
   end
-
-  assign pending = (state_q == RECV_PENDING);
 
 endmodule

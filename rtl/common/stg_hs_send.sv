@@ -7,7 +7,7 @@ module stg_hs_send (
     input  logic ack_async,
     output logic req,
     output logic busy,       // request or synchronized acknowledge high
-    output logic done        // acknowledge seen, returned data is settled
+    output logic done        // answer taken, returned data is settled
 );
   logic ack_sync;
   logic ack_held_q;
@@ -36,8 +36,8 @@ module stg_hs_send (
   assign ack_settled = ack_sync && ack_held_q;
 
   // REQUEST
-  // The request is dropped when the block stops being ready, which only a reset of the
-  // other domain can cause while a request is high.
+  // A raised request falls only on its answer. A reset of the other side leaves it high,
+  // and the other side answers it as not served.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req <= 1'b0;
@@ -45,12 +45,12 @@ module stg_hs_send (
       if (start && ready && !ack_sync) begin
         req <= 1'b1;
       end
-    end else if (!ready || ack_settled) begin
+    end else if (ack_settled) begin
       req <= 1'b0;
     end
   end
 
   assign busy = req || ack_sync;
-  assign done = req && ready && ack_settled;
+  assign done = req && ack_settled;
 
 endmodule

@@ -37,6 +37,8 @@ module stg_apb_regs
   // Field positions
   localparam int unsigned COMMIT_BANK_BIT = 8;
   localparam int unsigned CMD_SNAPSHOT_DONE_BIT = 8;
+  localparam int unsigned CMD_NOT_SERVED_LSB = 16;
+  localparam int unsigned HIST_NOT_SERVED_BIT = 30;
   localparam int unsigned HIST_COMPLETE_BIT = 31;
 
   localparam group_mask_t BANK_GROUPS = group_mask_t'(
@@ -46,15 +48,18 @@ module stg_apb_regs
   localparam bank_t BANK_RESET = bank_default(VARIANT);
 
   // IN-RESET FLAGS
-  logic apb_rst_flag_q;
+  logic apb_rst_flag_q;  // RAISED
+  logic apb_ready_q;  // DONE
   logic dsp_rst_seen_q;
   logic apb_rst_seen_sync;
   logic dsp_rst_flag_sync;
-  logic dsp_rst_first;
+  logic dsp_ready_sync;
   logic ready;
 
+  // Reset to 1 so that the flag waits for a real low sample of the seen
   stg_sync_2ff #(
-      .WIDTH(1)
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
   ) u_apb_rst_seen_sync (
       .clk(pclk),
       .rst_n(presetn),
@@ -71,20 +76,39 @@ module stg_apb_regs
       .q(dsp_rst_flag_sync)
   );
 
+  stg_sync_2ff #(
+      .WIDTH(1)
+  ) u_dsp_ready_sync (
+      .clk(pclk),
+      .rst_n(presetn),
+      .d(cdc.dsp_ready),
+      .q(dsp_ready_sync)
+  );
+
   always_ff @(posedge pclk) begin
     if (!presetn) begin
-      apb_rst_flag_q <= 1'b1;
-      dsp_rst_seen_q <= 1'b0;
-    end else begin
+      apb_rst_flag_q <= 1'b0;
+      apb_ready_q <= 1'b0;
+    end else if (apb_rst_flag_q) begin
       if (apb_rst_seen_sync) begin
         apb_rst_flag_q <= 1'b0;
+        apb_ready_q <= 1'b1;
       end
+    end else if (!apb_ready_q && !apb_rst_seen_sync) begin
+      apb_rst_flag_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge pclk) begin
+    if (!presetn) begin
+      dsp_rst_seen_q <= 1'b0;
+    end else begin
       dsp_rst_seen_q <= dsp_rst_flag_sync;
     end
   end
 
-  assign dsp_rst_first = dsp_rst_flag_sync && !dsp_rst_seen_q;
-  assign ready = !apb_rst_flag_q && !apb_rst_seen_sync && !dsp_rst_flag_sync && !dsp_rst_seen_q;
+  assign ready = apb_ready_q && dsp_ready_sync && !dsp_rst_flag_sync && !dsp_rst_seen_q &&
+      !apb_rst_seen_sync;
 
   assign cdc.apb_rst_flag = apb_rst_flag_q;
   assign cdc.dsp_rst_seen = dsp_rst_seen_q;
@@ -154,7 +178,6 @@ module stg_apb_regs
   logic                 commit_req;
   logic                 commit_busy;
   logic                 commit_done;
-  logic                 commit_dropped;
   logic           [1:0] commit_result_sync;
   group_mask_t          commit_mask_q;
   logic                 commit_bank_q;
@@ -186,8 +209,6 @@ module stg_apb_regs
       .d(cdc.commit_result),
       .q(commit_result_sync)
   );
-
-  assign commit_dropped = commit_req && !ready;
 
   // The committed bank is copied so that writes to the other bank never ripple through
   // a multiplexer into the synchronizers while the request is high.
@@ -224,13 +245,8 @@ module stg_apb_regs
         end
       end
 
-      if (commit_dropped) begin
-        bank_lock_q   <= '0;
-        shadow_lock_q <= 1'b0;
-        result_q      <= RESULT_ABORTED;
-      end
-
-      if (dsp_rst_first) begin
+      // A DSP reset returns the sets to their defaults, so no bank is active after it
+      if (!dsp_ready_sync) begin
         active_valid_q <= 1'b0;
       end
     end
@@ -252,7 +268,7 @@ module stg_apb_regs
   always_ff @(posedge pclk) begin
     if (!presetn) begin
       commit_irq_q <= 1'b0;
-    end else if (commit_done || commit_dropped) begin
+    end else if (commit_done) begin
       commit_irq_q <= 1'b1;
     end else if (irq_clear[EV_COMMIT]) begin
       commit_irq_q <= 1'b0;
@@ -296,6 +312,8 @@ module stg_apb_regs
   logic    [    CMDS-1:0] cmd_busy;
   logic    [    CMDS-1:0] cmd_done;
   logic                   cmd_refused;
+  logic    [    CMDS-1:0] cmd_served_sync;
+  logic    [    CMDS-1:0] cmd_not_served_q;
   logic    [STATUS_W-1:0] status_sync;
   status_t                snapshot_q;
   logic                   snapshot_done_q;
@@ -319,6 +337,15 @@ module stg_apb_regs
   assign cdc.cmd_req = cmd_req;
 
   stg_sync_2ff #(
+      .WIDTH(CMDS)
+  ) u_cmd_served_sync (
+      .clk(pclk),
+      .rst_n(presetn),
+      .d(cdc.cmd_served),
+      .q(cmd_served_sync)
+  );
+
+  stg_sync_2ff #(
       .WIDTH(STATUS_W)
   ) u_status_sync (
       .clk(pclk),
@@ -329,9 +356,23 @@ module stg_apb_regs
 
   always_ff @(posedge pclk) begin
     if (!presetn) begin
+      cmd_not_served_q <= '0;
+    end else begin
+      for (int index = 0; index < CMDS; index++) begin
+        if (cmd_start[index]) begin
+          cmd_not_served_q[index] <= 1'b0;
+        end else if (cmd_done[index] && !cmd_served_sync[index]) begin
+          cmd_not_served_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge pclk) begin
+    if (!presetn) begin
       snapshot_q <= '0;
       snapshot_done_q <= 1'b0;
-    end else if (cmd_done[CMD_SNAPSHOT]) begin
+    end else if (cmd_done[CMD_SNAPSHOT] && cmd_served_sync[CMD_SNAPSHOT]) begin
       snapshot_q <= status_t'(status_sync);
       snapshot_done_q <= 1'b1;
     end else if (cmd_start[CMD_SNAPSHOT]) begin
@@ -345,9 +386,11 @@ module stg_apb_regs
   logic                   hist_busy;
   logic                   hist_done;
   logic                   hist_refused;
+  logic                   hist_served_sync;
   logic [HIST_DATA_W-1:0] hist_data_sync;
   logic [HIST_ADDR_W-1:0] hist_addr_q;
   logic [HIST_DATA_W-1:0] hist_data_q;
+  logic                   hist_not_served_q;
   logic                   hist_complete_q;
 
   assign hist_refused = !ready || hist_busy;
@@ -364,6 +407,15 @@ module stg_apb_regs
   );
 
   stg_sync_2ff #(
+      .WIDTH(1)
+  ) u_hist_served_sync (
+      .clk(pclk),
+      .rst_n(presetn),
+      .d(cdc.hist_served),
+      .q(hist_served_sync)
+  );
+
+  stg_sync_2ff #(
       .WIDTH(HIST_DATA_W)
   ) u_hist_data_sync (
       .clk(pclk),
@@ -376,14 +428,19 @@ module stg_apb_regs
     if (!presetn) begin
       hist_addr_q <= '0;
       hist_data_q <= '0;
+      hist_not_served_q <= 1'b0;
       hist_complete_q <= 1'b0;
     end else if (hist_start) begin
       hist_addr_q <= (hist_addr_q & ~byte_mask[HIST_ADDR_W-1:0]) |
           (pwdata[HIST_ADDR_W-1:0] & byte_mask[HIST_ADDR_W-1:0]);
+      hist_not_served_q <= 1'b0;
       hist_complete_q <= 1'b0;
     end else if (hist_done) begin
-      hist_data_q <= hist_data_sync;
-      hist_complete_q <= 1'b1;
+      if (hist_served_sync) begin
+        hist_data_q <= hist_data_sync;
+      end
+      hist_not_served_q <= !hist_served_sync;
+      hist_complete_q   <= 1'b1;
     end
   end
 
@@ -472,6 +529,7 @@ module stg_apb_regs
           read_only = 1'b1;
           read_data[CMDS-1:0] = cmd_busy;
           read_data[CMD_SNAPSHOT_DONE_BIT] = snapshot_done_q;
+          read_data[CMD_NOT_SERVED_LSB+:CMDS] = cmd_not_served_q;
         end
         REG_SNAP_CDR[ADDR_W-1:WORD_LSB]: begin
           read_only = 1'b1;
@@ -522,6 +580,7 @@ module stg_apb_regs
         REG_HIST_DATA[ADDR_W-1:WORD_LSB]: begin
           read_only = 1'b1;
           read_data[HIST_DATA_W-1:0] = hist_data_q;
+          read_data[HIST_NOT_SERVED_BIT] = hist_not_served_q;
           read_data[HIST_COMPLETE_BIT] = hist_complete_q;
         end
         default: mapped = 1'b0;

@@ -37,12 +37,16 @@ module stg_commit_ctrl
   } commit_state_e;
 
   // IN-RESET FLAGS
-  logic dsp_rst_flag_q;
+  logic dsp_rst_flag_q;  // RAISED
+  logic dsp_ready_q;  // DONE
   logic apb_rst_seen_q;
   logic apb_rst_flag_sync;
   logic dsp_rst_seen_sync;
   logic ready;
   logic sw_active;
+  logic quiet;
+  logic commit_quiet;
+  logic cmd_quiet;
 
   stg_sync_2ff #(
       .WIDTH(1)
@@ -53,8 +57,10 @@ module stg_commit_ctrl
       .q(apb_rst_flag_sync)
   );
 
+  // Reset to 1 so that the flag waits for a real low sample of the seen
   stg_sync_2ff #(
-      .WIDTH(1)
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
   ) u_dsp_rst_seen_sync (
       .clk(clk_dsp),
       .rst_n(rst_dsp_n),
@@ -62,33 +68,46 @@ module stg_commit_ctrl
       .q(dsp_rst_seen_sync)
   );
 
-  // The APB reset is acknowledged only once no software commit is left, so a commit that
-  // has flipped finishes its drain first.
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
-      dsp_rst_flag_q <= 1'b1;
-      apb_rst_seen_q <= 1'b0;
-    end else begin
+      dsp_rst_flag_q <= 1'b0;
+      dsp_ready_q <= 1'b0;
+    end else if (dsp_rst_flag_q) begin
       if (dsp_rst_seen_sync) begin
         dsp_rst_flag_q <= 1'b0;
+        dsp_ready_q <= 1'b1;
       end
-
-      if (!apb_rst_flag_sync) begin
-        apb_rst_seen_q <= 1'b0;
-      end else if (!sw_active) begin
-        apb_rst_seen_q <= 1'b1;
-      end
+    end else if (!dsp_ready_q && !dsp_rst_seen_sync) begin
+      dsp_rst_flag_q <= 1'b1;
     end
   end
 
-  assign ready = !dsp_rst_flag_q && !dsp_rst_seen_sync && !apb_rst_flag_sync && !apb_rst_seen_q;
+  // The APB reset is acknowledged only once no software commit is left and every receiver
+  // is quiet, so a commit that has flipped finishes its drain first and no acknowledge
+  // outlives the handshake.
+  assign quiet = commit_quiet && cmd_quiet;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      apb_rst_seen_q <= 1'b0;
+    end else if (!apb_rst_flag_sync) begin
+      apb_rst_seen_q <= 1'b0;
+    end else if (!sw_active && quiet) begin
+      apb_rst_seen_q <= 1'b1;
+    end
+  end
+
+  assign ready = dsp_ready_q && !apb_rst_flag_sync && !apb_rst_seen_q;
 
   assign cdc.dsp_rst_flag = dsp_rst_flag_q;
+  assign cdc.dsp_ready = dsp_ready_q;
   assign cdc.apb_rst_seen = apb_rst_seen_q;
 
   // COMMIT REQUEST
   logic           sw_request;
   logic           sw_respond;
+  logic           commit_answer;
+  logic           commit_served;
   group_mask_t    commit_mask_sync;
   bank_t          commit_bank_sync;
   ctrl_grp_t      commit_ctrl_sync;
@@ -97,11 +116,15 @@ module stg_commit_ctrl
   stg_hs_recv u_commit (
       .clk(clk_dsp),
       .rst_n(rst_dsp_n),
+      .decide(dsp_ready_q),
       .ready(ready),
       .req_async(cdc.commit_req),
       .respond(sw_respond),
       .ack(cdc.commit_ack),
-      .pending(sw_request)
+      .pending(sw_request),
+      .answer(commit_answer),
+      .served(commit_served),
+      .quiet(commit_quiet)
   );
 
   stg_sync_2ff #(
@@ -270,16 +293,13 @@ module stg_commit_ctrl
 
   // RESULT
   // The receiver ignores the response when the request is gone, so a drain that outlives
-  // an APB reset ends without an acknowledge.
+  // an APB reset ends without an acknowledge. The result is not reset, because the
+  // configuration side may sample it on the edge of a DSP reset.
   assign sw_respond = sw_abort || (drain_end && !owner_seq_q);
 
   always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      result_q <= RESULT_NONE;
-    end else if (sw_abort) begin
-      result_q <= RESULT_ABORTED;
-    end else if (drain_end && !owner_seq_q) begin
-      result_q <= RESULT_DONE;
+    if (commit_answer) begin
+      result_q <= (commit_served && !sw_abort) ? RESULT_DONE : RESULT_ABORTED;
     end
   end
 
@@ -364,9 +384,12 @@ module stg_commit_ctrl
   stg_dsp_cmd u_cmd (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
+      .decide(dsp_ready_q),
       .ready(ready),
+      .quiet(cmd_quiet),
       .cmd_req_async(cdc.cmd_req),
       .cmd_ack(cdc.cmd_ack),
+      .cmd_served(cdc.cmd_served),
       .cmd_pulse(cmd_pulse),
       .status(status),
       .snapshot(cdc.status),
@@ -377,6 +400,7 @@ module stg_commit_ctrl
       .hist_req_async(cdc.hist_req),
       .hist_addr_async(cdc.hist_addr),
       .hist_ack(cdc.hist_ack),
+      .hist_served(cdc.hist_served),
       .hist_data(cdc.hist_data),
       .hist_rd_req(hist_rd_req),
       .hist_rd_addr(hist_rd_addr),

@@ -4,10 +4,13 @@ module stg_dsp_cmd
 (
     input  logic                     clk_dsp,
     input  logic                     rst_dsp_n,
+    input  logic                     decide,
     input  logic                     ready,
+    output logic                     quiet,
     // Commands and snapshot
     input  logic    [      CMDS-1:0] cmd_req_async,
     output logic    [      CMDS-1:0] cmd_ack,
+    output logic    [      CMDS-1:0] cmd_served,
     output logic    [      CMDS-1:0] cmd_pulse,
     input  status_t                  status,
     output status_t                  snapshot,
@@ -20,6 +23,7 @@ module stg_dsp_cmd
     input  logic                     hist_req_async,
     input  logic    [           8:0] hist_addr_async,
     output logic                     hist_ack,
+    output logic                     hist_served,
     output logic    [          15:0] hist_data,
     output logic                     hist_rd_req,
     output logic    [           8:0] hist_rd_addr,
@@ -31,46 +35,70 @@ module stg_dsp_cmd
   localparam logic [CMDS-1:0] PULSED_CMDS = ~(CMDS'(1) << CMD_SNAPSHOT);
 
   // COMMANDS
-  logic [CMDS-1:0] cmd_pending;
+  logic [      CMDS-1:0] cmd_pending;
+  logic [      CMDS-1:0] cmd_answer;
+  logic [      CMDS-1:0] cmd_answer_served;
+  logic [      CMDS-1:0] cmd_quiet;
+  logic [      CMDS-1:0] cmd_served_q;
+  logic [DSP_EVENTS-1:0] clear_quiet;
+  logic                  hist_quiet;
 
   for (genvar index = 0; index < CMDS; index++) begin : g_cmd
     stg_hs_recv u_cmd (
         .clk(clk_dsp),
         .rst_n(rst_dsp_n),
+        .decide(decide),
         .ready(ready),
         .req_async(cmd_req_async[index]),
         .respond(cmd_pending[index]),
         .ack(cmd_ack[index]),
-        .pending(cmd_pending[index])
+        .pending(cmd_pending[index]),
+        .answer(cmd_answer[index]),
+        .served(cmd_answer_served[index]),
+        .quiet(cmd_quiet[index])
     );
   end
 
-  // The receiver is pending for exactly one cycle because it responds at once
+  // The receiver is pending for exactly one cycle because it responds at once. A command
+  // whose request falls in that cycle is served without an answer.
   assign cmd_pulse = cmd_pending & PULSED_CMDS;
 
-  // SNAPSHOT
+  assign quiet = &{cmd_quiet, clear_quiet, hist_quiet};
+
+  // RETURNED VALUES
+  // Not reset, so that a DSP reset on the sender's second acknowledge sample cannot tear
+  // them. Each changes only on the edge that raises its acknowledge.
   status_t snapshot_q;
 
+  for (genvar index = 0; index < CMDS; index++) begin : g_served
+    always_ff @(posedge clk_dsp) begin
+      if (cmd_answer[index]) begin
+        cmd_served_q[index] <= cmd_answer_served[index];
+      end
+    end
+  end
+
   always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      snapshot_q <= '0;
-    end else if (cmd_pending[CMD_SNAPSHOT]) begin
+    if (cmd_answer[CMD_SNAPSHOT] && cmd_answer_served[CMD_SNAPSHOT]) begin
       snapshot_q <= status;
     end
   end
 
-  assign snapshot = snapshot_q;
+  assign cmd_served = cmd_served_q;
+  assign snapshot   = snapshot_q;
 
   // EVENTS
   for (genvar index = 0; index < DSP_EVENTS; index++) begin : g_event
     stg_event_cdc_src u_event (
         .clk(clk_dsp),
         .rst_n(rst_dsp_n),
+        .decide(decide),
         .ready(ready),
         .event_pulse(event_pulse[index]),
         .level(event_level[index]),
         .clear_req_async(clear_req_async[index]),
-        .clear_ack(clear_ack[index])
+        .clear_ack(clear_ack[index]),
+        .quiet(clear_quiet[index])
     );
   end
 
@@ -83,6 +111,9 @@ module stg_dsp_cmd
   hist_state_e                   hist_state_q;
   logic                          hist_pending;
   logic                          hist_respond;
+  logic                          hist_answer;
+  logic                          hist_answer_served;
+  logic                          hist_served_q;
   logic        [HIST_ADDR_W-1:0] hist_addr_sync;
   logic                          hist_rd_req_q;
   logic        [HIST_ADDR_W-1:0] hist_rd_addr_q;
@@ -91,11 +122,15 @@ module stg_dsp_cmd
   stg_hs_recv u_hist (
       .clk(clk_dsp),
       .rst_n(rst_dsp_n),
+      .decide(decide),
       .ready(ready),
       .req_async(hist_req_async),
       .respond(hist_respond),
       .ack(hist_ack),
-      .pending(hist_pending)
+      .pending(hist_pending),
+      .answer(hist_answer),
+      .served(hist_answer_served),
+      .quiet(hist_quiet)
   );
 
   stg_sync_2ff #(
@@ -111,10 +146,9 @@ module stg_dsp_cmd
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
-      hist_state_q <= HIST_IDLE;
-      hist_rd_req_q <= 1'b0;
+      hist_state_q   <= HIST_IDLE;
+      hist_rd_req_q  <= 1'b0;
       hist_rd_addr_q <= '0;
-      hist_data_q <= '0;
     end else begin
       hist_rd_req_q <= 1'b0;
       unique case (hist_state_q)
@@ -128,7 +162,6 @@ module stg_dsp_cmd
         HIST_WAIT: begin
           if (hist_rd_valid) begin
             hist_state_q <= HIST_IDLE;
-            hist_data_q  <= hist_rd_data;
           end
         end
         default: hist_state_q <= HIST_IDLE;
@@ -136,8 +169,18 @@ module stg_dsp_cmd
     end
   end
 
+  always_ff @(posedge clk_dsp) begin
+    if (hist_answer) begin
+      hist_served_q <= hist_answer_served;
+      if (hist_answer_served) begin
+        hist_data_q <= hist_rd_data;
+      end
+    end
+  end
+
   assign hist_rd_req = hist_rd_req_q;
   assign hist_rd_addr = hist_rd_addr_q;
+  assign hist_served = hist_served_q;
   assign hist_data = hist_data_q;
 
 endmodule
