@@ -13,28 +13,45 @@ module cdc_fv (
   // IN-RESET FLAGS
   // Model of the flag logic of stg_apb_regs (APB side) and stg_commit_ctrl (DSP side)
   reg  apb_rst_flag_q;
+  reg  apb_done_q;
   reg  dsp_rst_seen_q;
   reg  dsp_rst_flag_q;
+  reg  dsp_done_q;
   reg  apb_rst_seen_q;
   wire apb_rst_seen_sync;
   wire dsp_rst_flag_sync;
+  wire dsp_ready_sync;
   wire apb_rst_flag_sync;
   wire dsp_rst_seen_sync;
   wire ready_apb;
   wire ready_dsp;
+  wire recv_quiet;
+  wire event_quiet;
+  // The seen synchronizers reset to 1, built from the default one on the inverted level
+  wire apb_rst_seen_sync_n;
+  wire dsp_rst_seen_sync_n;
 
   stg_sync_2ff u_apb_rst_seen_sync (
       .clk(clk_apb),
       .rst_n(presetn),
-      .d(apb_rst_seen_q),
-      .q(apb_rst_seen_sync)
+      .d(!apb_rst_seen_q),
+      .q(apb_rst_seen_sync_n)
   );
+
+  assign apb_rst_seen_sync = !apb_rst_seen_sync_n;
 
   stg_sync_2ff u_dsp_rst_flag_sync (
       .clk(clk_apb),
       .rst_n(presetn),
       .d(dsp_rst_flag_q),
       .q(dsp_rst_flag_sync)
+  );
+
+  stg_sync_2ff u_dsp_ready_sync (
+      .clk(clk_apb),
+      .rst_n(presetn),
+      .d(dsp_done_q),
+      .q(dsp_ready_sync)
   );
 
   stg_sync_2ff u_apb_rst_flag_sync (
@@ -47,33 +64,53 @@ module cdc_fv (
   stg_sync_2ff u_dsp_rst_seen_sync (
       .clk(clk_dsp),
       .rst_n(rst_dsp_n),
-      .d(dsp_rst_seen_q),
-      .q(dsp_rst_seen_sync)
+      .d(!dsp_rst_seen_q),
+      .q(dsp_rst_seen_sync_n)
   );
 
+  assign dsp_rst_seen_sync = !dsp_rst_seen_sync_n;
+
+  // Flag states: WAIT (flag 0, done 0), RAISED (flag 1), DONE (done 1)
   always @(posedge clk_apb) begin
     if (!presetn) begin
-      apb_rst_flag_q <= 1'b1;
+      apb_rst_flag_q <= 1'b0;
+      apb_done_q <= 1'b0;
       dsp_rst_seen_q <= 1'b0;
     end else begin
-      if (apb_rst_seen_sync) apb_rst_flag_q <= 1'b0;
+      if (apb_rst_flag_q) begin
+        if (apb_rst_seen_sync) begin
+          apb_rst_flag_q <= 1'b0;
+          apb_done_q <= 1'b1;
+        end
+      end else if (!apb_done_q && !apb_rst_seen_sync) begin
+        apb_rst_flag_q <= 1'b1;
+      end
       dsp_rst_seen_q <= dsp_rst_flag_sync;
     end
   end
 
   always @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
-      dsp_rst_flag_q <= 1'b1;
+      dsp_rst_flag_q <= 1'b0;
+      dsp_done_q <= 1'b0;
       apb_rst_seen_q <= 1'b0;
     end else begin
-      if (dsp_rst_seen_sync) dsp_rst_flag_q <= 1'b0;
+      if (dsp_rst_flag_q) begin
+        if (dsp_rst_seen_sync) begin
+          dsp_rst_flag_q <= 1'b0;
+          dsp_done_q <= 1'b1;
+        end
+      end else if (!dsp_done_q && !dsp_rst_seen_sync) begin
+        dsp_rst_flag_q <= 1'b1;
+      end
       if (!apb_rst_flag_sync) apb_rst_seen_q <= 1'b0;
-      else if (!dsp_hold) apb_rst_seen_q <= 1'b1;
+      else if (!dsp_hold && recv_quiet && event_quiet) apb_rst_seen_q <= 1'b1;
     end
   end
 
-  assign ready_apb = !apb_rst_flag_q && !apb_rst_seen_sync && !dsp_rst_flag_sync && !dsp_rst_seen_q;
-  assign ready_dsp = !dsp_rst_flag_q && !dsp_rst_seen_sync && !apb_rst_flag_sync && !apb_rst_seen_q;
+  assign ready_apb = apb_done_q && dsp_ready_sync && !dsp_rst_flag_sync && !dsp_rst_seen_q &&
+      !apb_rst_seen_sync;
+  assign ready_dsp = dsp_done_q && !apb_rst_flag_sync && !apb_rst_seen_q;
 
   // REQUEST HANDSHAKE, APB TO DSP
   wire req;
@@ -81,6 +118,8 @@ module cdc_fv (
   wire busy;
   wire done;
   wire pending;
+  wire answer;
+  wire served;
 
   stg_hs_send u_send (
       .clk(clk_apb),
@@ -96,11 +135,15 @@ module cdc_fv (
   stg_hs_recv u_recv (
       .clk(clk_dsp),
       .rst_n(rst_dsp_n),
+      .decide(dsp_done_q),
       .ready(ready_dsp),
       .req_async(req),
       .respond(respond),
       .ack(ack),
-      .pending(pending)
+      .pending(pending),
+      .answer(answer),
+      .served(served),
+      .quiet(recv_quiet)
   );
 
   // EVENT CROSSING, DSP TO APB
@@ -112,11 +155,13 @@ module cdc_fv (
   stg_event_cdc_src u_event_src (
       .clk(clk_dsp),
       .rst_n(rst_dsp_n),
+      .decide(dsp_done_q),
       .ready(ready_dsp),
       .event_pulse(event_pulse),
       .level(level),
       .clear_req_async(clear_req),
-      .clear_ack(clear_ack)
+      .clear_ack(clear_ack),
+      .quiet(event_quiet)
   );
 
   stg_event_cdc_dst u_event_dst (
@@ -147,12 +192,16 @@ module cdc_fv (
   reg ready_dsp_g = 1'b0;
   reg pending_g = 1'b0;
   reg respond_g = 1'b0;
+  reg answer_g = 1'b0;
+  reg done_g = 1'b0;
+  reg served_g = 1'b0;
+  reg dsp_done_g = 1'b0;
   reg level_g = 1'b0;
   reg status_g = 1'b0;
   reg clear_g = 1'b0;
   reg event_g = 1'b0;
-  reg [1:0] fresh_q = 2'd0;  // rises since the receiver's reset not yet acknowledged, saturating
-  reg clear_ack_g = 1'b0;
+  reg fresh_q = 1'b0;  // a request raised and its answer not taken
+  reg [2:0] dsp_edges_q = 3'd7;  // DSP edges since the last APB reset, saturating
   reg [1:0] credit_q = 2'd0;  // W1Cs that have not cleared the sticky bit yet, saturating
 
   wire edge_apb = clk_apb && !clk_apb_g && !init_q;
@@ -166,7 +215,9 @@ module cdc_fv (
   wire level_fall = !level && level_g;
   wire status_rise = status && !status_g;
   wire cleared = status_g && !status && edge_apb && presetn_g;
-  wire serviced = (level_fall && !dsp_reset) || (clear_ack && !clear_ack_g);
+  // A refused clear raises its acknowledge too, and a DSP reset can drop it before it is
+  // taken, so only a fall of the sticky level counts as a clear served.
+  wire serviced = level_fall && !dsp_reset;
 
   always @($global_clock) begin
     init_q <= 1'b0;
@@ -182,17 +233,22 @@ module cdc_fv (
     ready_dsp_g <= ready_dsp;
     pending_g <= pending;
     respond_g <= respond;
+    answer_g <= answer;
+    done_g <= done;
+    served_g <= served;
+    dsp_done_g <= dsp_done_q;
     level_g <= level;
     status_g <= status;
     clear_g <= clear;
     event_g <= event_pulse;
 
-    // An acknowledge on the step of a rise belongs to the request before
-    if (dsp_reset) fresh_q <= 2'd0;
-    else if (req_rise && !ack_rise && fresh_q != 2'd3) fresh_q <= fresh_q + 2'd1;
-    else if (ack_rise && !req_rise && fresh_q != 2'd0) fresh_q <= fresh_q - 2'd1;
+    // A DSP reset can drop an acknowledge before it is taken, and the request is then
+    // answered again, so the request counts until its answer is taken.
+    if (req_rise) fresh_q <= 1'b1;
+    else if (apb_reset || (edge_apb && presetn_g && done_g)) fresh_q <= 1'b0;
+    if (apb_reset) dsp_edges_q <= 3'd0;
+    else if (edge_dsp && dsp_edges_q != 3'd7) dsp_edges_q <= dsp_edges_q + 3'd1;
 
-    clear_ack_g <= clear_ack;
 
     if (cleared && !serviced && credit_q != 2'd3) credit_q <= credit_q + 2'd1;
     else if (serviced && !cleared && credit_q != 2'd0) credit_q <= credit_q - 2'd1;
@@ -212,12 +268,14 @@ module cdc_fv (
       // Nothing is accepted or answered by a side in reset or not ready
       a_req_rise_ready : assert (!req_rise || (edge_apb && presetn_g && ready_apb_g));
       a_ack_rise_ready :
-      assert (!ack_rise || (edge_dsp && rst_dsp_n_g && ready_dsp_g && pending_g && respond_g));
+      assert (!ack_rise || (edge_dsp && rst_dsp_n_g && answer_g &&
+          (served_g ? (ready_dsp_g && pending_g && respond_g) : dsp_done_g)));
       a_req_reset : assert (!apb_reset || !req);
       a_ack_reset : assert (!dsp_reset || !ack);
 
-      // Each request is answered at most once, and never one from before the receiver's reset
-      a_ack_once : assert (!ack_rise || fresh_q != 2'd0);
+      // No acknowledge without a request whose answer is not taken, except from the
+      // synchronizer just after an APB reset
+      a_ack_once : assert (!ack_rise || fresh_q || dsp_edges_q < 3'd4);
 
       // The status bit falls only by its own W1C
       a_status_fall : assert (!(status_g && !status) || (edge_apb && (clear_g || !presetn_g)));

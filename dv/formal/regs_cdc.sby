@@ -1,14 +1,30 @@
+[tasks]
+safety
+progress
+cover
+
 [options]
-mode bmc
-depth 60
+safety: mode prove
+progress: mode prove
+cover: mode cover
+cover: depth 70
 multiclock on
 
 [engines]
-smtbmc yices
+safety: abc pdr
+progress: abc pdr
+cover: smtbmc yices
 
 [script]
-read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff.sv stg_hs_send.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_event_cdc_dst.sv stg_apb_bank.sv stg_apb_shadow.sv stg_apb_regs.sv stg_dsp_cmd.sv stg_commit_ctrl.sv regs_cdc_fv.sv --top regs_cdc_fv
+read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff_fv.sv stg_hs_send.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_event_cdc_dst.sv stg_apb_bank.sv stg_apb_shadow.sv stg_apb_regs.sv stg_dsp_cmd.sv stg_commit_ctrl.sv stg_regs_cdc_flat.sv --top stg_regs_cdc_flat
+safety: read_verilog -formal -sv regs_cdc_fv.sv
+progress: read_verilog -formal -sv -DPROGRESS regs_cdc_fv.sv
+cover: read_verilog -formal -sv -DCOVER regs_cdc_fv.sv
 prep -top regs_cdc_fv
+flatten
+# The DSP-side sets are free on every step. Only the epoch length of the working set reaches
+# the handshakes, so the flip may come on any edge, which covers every epoch setting.
+cutpoint w:u_dut.u_ctrl.set_q
 
 [files]
 rtl/pkg/stg_pkg.sv
@@ -16,7 +32,7 @@ rtl/if/stg_cdc_if.sv
 rtl/if/stg_set_if.sv
 rtl/if/stg_seq_if.sv
 rtl/if/stg_upd_if.sv
-rtl/common/stg_sync_2ff.sv
+dv/formal/stg_sync_2ff_fv.sv
 rtl/common/stg_hs_send.sv
 rtl/common/stg_hs_recv.sv
 rtl/common/stg_event_cdc_src.sv
@@ -26,4 +42,5 @@ rtl/regs/stg_apb_shadow.sv
 rtl/regs/stg_apb_regs.sv
 rtl/regs/stg_dsp_cmd.sv
 rtl/regs/stg_commit_ctrl.sv
+dv/formal/stg_regs_cdc_flat.sv
 dv/formal/regs_cdc_fv.sv

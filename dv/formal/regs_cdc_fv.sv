@@ -1,125 +1,400 @@
-// Register file and commit controller on two free clocks: a command completes only when served.
-module regs_cdc_fv
-  import stg_pkg::*;
-(
-    input logic        pclk,
-    input logic        presetn,
-    input logic        clk_dsp,
-    input logic        rst_dsp_n,
-    input logic        psel,
-    input logic        penable,
-    input logic [31:0] pwdata,
-    input logic [ 3:0] pstrb
+// Register file and commit controller on two free clocks with free resets: every request ends once.
+module regs_cdc_fv (
+    input wire        pclk,
+    input wire        presetn,
+    input wire        clk_dsp,
+    input wire        rst_dsp_n,
+    input wire        psel,
+    input wire        penable,
+    input wire        pwrite,
+    input wire [ 1:0] paddr_sel,
+    input wire [31:0] pwdata,
+    input wire        sw_grant,
+    input wire        sw_abort,
+    input wire [ 1:0] status_bits,
+    input wire [ 1:0] hist_bits
 );
-  stg_cdc_if cdc ();
-  stg_set_if sets ();
-  stg_seq_if seq ();
-  stg_upd_if upd ();
+  localparam PORTS = 4;
+  localparam COMMIT = 3;
+  localparam SYNC_STAGES = 2;
+  localparam RECV_WAIT = 3'd0;
+  localparam RECV_IDLE = 3'd1;
+  localparam RESULT_DONE = 2'd1;
 
-  logic [31:0] prdata;
-  logic pready;
-  logic pslverr;
-  logic irq;
-  logic flip;
-  logic [CMDS-1:0] cmd_pulse;
-  logic hist_rd_req;
-  logic [8:0] hist_rd_addr;
+  // Fairness of the progress task: each clock rises at least once in every R global steps
+  localparam R = 3;
+  localparam READY_BOUND = (40 + 11) * R;  // flipped commit draining across an APB reset
+  localparam CMD_BOUND = (6 + 5) * R;  // command written to its answer taken
 
-  // Only CMD writes reach the register file
-  stg_apb_regs #(
-      .LANES  (16),
-      .VARIANT(VARIANT_LR)
-  ) u_regs (
+  wire [PORTS-1:0] req;
+  wire [PORTS-1:0] done;
+  wire [PORTS-1:0] take_served;
+  wire [2*PORTS-1:0] take_data;
+  wire [3*PORTS-1:0] recv_state;
+  wire [PORTS-1:0] req_sync;
+  wire [PORTS-1:0] req_held;
+  wire [PORTS-1:0] answer;
+  wire [PORTS-1:0] answer_served;
+  wire [2*PORTS-1:0] answer_data;
+  wire [PORTS-1:0] serve;
+  wire sw_start;
+  wire sw_flip;
+  wire apb_ready;
+  wire apb_flag;
+  wire apb_done;
+  wire dsp_seen;
+  wire dsp_ready_sync;
+  wire active_valid;
+  wire dsp_ready;
+  wire dsp_flag;
+  wire dsp_done;
+  wire apb_seen;
+  wire dsp_seen_sync;
+  wire torn;
+
+  stg_regs_cdc_flat u_dut (
       .pclk(pclk),
       .presetn(presetn),
-      .paddr(REG_CMD),
-      .psel(psel),
-      .penable(penable),
-      .pwrite(1'b1),
-      .pwdata(pwdata),
-      .pstrb(pstrb),
-      .pprot(3'd0),
-      .prdata(prdata),
-      .pready(pready),
-      .pslverr(pslverr),
-      .irq(irq),
-      .cdc(cdc.apb)
-  );
-
-  assign seq.sw_grant = 1'b0;
-  assign seq.sw_abort = 1'b0;
-  assign seq.seq_req = 1'b0;
-  assign seq.seq_mask = '0;
-  assign seq.seq_gear = '0;
-  assign seq.seq_mlse_en = 1'b0;
-  assign upd.valid = 1'b0;
-  assign upd.tag = 1'b0;
-  assign upd.sel = '0;
-  assign upd.value = '0;
-
-  stg_commit_ctrl #(
-      .VARIANT(VARIANT_LR)
-  ) u_ctrl (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
-      .cdc(cdc.dsp),
-      .sets(sets.ctrl),
-      .seq(seq.ctrl),
-      .upd(upd.ctrl),
-      .flip(flip),
-      .cmd_pulse(cmd_pulse),
-      .status('0),
-      .event_pulse('0),
-      .hist_rd_req(hist_rd_req),
-      .hist_rd_addr(hist_rd_addr),
-      .hist_rd_valid(1'b0),
-      .hist_rd_data('0)
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr_sel(paddr_sel),
+      .pwdata(pwdata),
+      .sw_grant(sw_grant),
+      .sw_abort(sw_abort),
+      .status_bits(status_bits),
+      .hist_bits(hist_bits),
+      .req(req),
+      .done(done),
+      .take_served(take_served),
+      .take_data(take_data),
+      .recv_state(recv_state),
+      .req_sync(req_sync),
+      .req_held(req_held),
+      .answer(answer),
+      .answer_served(answer_served),
+      .answer_data(answer_data),
+      .serve(serve),
+      .sw_start(sw_start),
+      .sw_flip(sw_flip),
+      .apb_ready(apb_ready),
+      .apb_flag(apb_flag),
+      .apb_done(apb_done),
+      .dsp_seen(dsp_seen),
+      .dsp_ready_sync(dsp_ready_sync),
+      .active_valid(active_valid),
+      .dsp_ready(dsp_ready),
+      .dsp_flag(dsp_flag),
+      .dsp_done(dsp_done),
+      .apb_seen(apb_seen),
+      .dsp_seen_sync(dsp_seen_sync),
+      .torn(torn)
   );
 
+  // PREVIOUS STEP
+  // The observer runs on the formal global clock. An edge shows as a clock low on the last
+  // step and high on this one, and the design acted on the values of the last step (_g).
+  reg init_q = 1'b1;
+  reg pclk_g = 1'b0;
+  reg clk_dsp_g = 1'b0;
+  reg presetn_g = 1'b0;
+  reg rst_dsp_n_g = 1'b0;
+  reg apb_started_q = 1'b0;
+  reg dsp_started_q = 1'b0;
+  reg [PORTS-1:0] req_g = 0;
+  reg [PORTS-1:0] done_g = 0;
+  reg [PORTS-1:0] take_served_g = 0;
+  reg [2*PORTS-1:0] take_data_g = 0;
+  reg [3*PORTS-1:0] recv_state_g = 0;
+  reg [PORTS-1:0] req_sync_g = 0;
+  reg [PORTS-1:0] req_held_g = 0;
+  reg [PORTS-1:0] answer_g = 0;
+  reg [PORTS-1:0] answer_served_g = 0;
+  reg [PORTS-1:0] serve_g = 0;
+  reg sw_start_g = 1'b0;
+  reg apb_ready_g = 1'b0;
+  reg apb_done_g = 1'b0;
+  reg dsp_seen_g = 1'b0;
+  reg dsp_ready_sync_g = 1'b0;
+  reg active_valid_g = 1'b0;
+  reg dsp_ready_g = 1'b0;
+  reg dsp_done_g = 1'b0;
+  reg apb_seen_g = 1'b0;
+
+  always @($global_clock) begin
+    init_q <= 1'b0;
+    pclk_g <= pclk;
+    clk_dsp_g <= clk_dsp;
+    presetn_g <= presetn;
+    rst_dsp_n_g <= rst_dsp_n;
+    req_g <= req;
+    done_g <= done;
+    take_served_g <= take_served;
+    take_data_g <= take_data;
+    recv_state_g <= recv_state;
+    req_sync_g <= req_sync;
+    req_held_g <= req_held;
+    answer_g <= answer;
+    answer_served_g <= answer_served;
+    serve_g <= serve;
+    sw_start_g <= sw_start;
+    apb_ready_g <= apb_ready;
+    apb_done_g <= apb_done;
+    dsp_seen_g <= dsp_seen;
+    dsp_ready_sync_g <= dsp_ready_sync;
+    active_valid_g <= active_valid;
+    dsp_ready_g <= dsp_ready;
+    dsp_done_g <= dsp_done;
+    apb_seen_g <= apb_seen;
+  end
+
+  wire edge_apb = pclk && !pclk_g && !init_q;
+  wire edge_dsp = clk_dsp && !clk_dsp_g && !init_q;
+  wire apb_reset = edge_apb && !presetn_g;
+  wire dsp_reset = edge_dsp && !rst_dsp_n_g;
+  wire apb_live = edge_apb && presetn_g;
+  wire dsp_live = edge_dsp && rst_dsp_n_g;
+  wire live = apb_started_q && dsp_started_q;
+
   // ENVIRONMENT
-  // Each domain stays in reset until it has taken a clock edge
-  logic apb_started_q = 1'b0;
-  logic dsp_started_q = 1'b0;
+  // Each domain starts in reset and stays there until it has taken a reset edge
+  always @($global_clock) begin
+    if (apb_reset) apb_started_q <= 1'b1;
+    if (dsp_reset) dsp_started_q <= 1'b1;
+  end
 
-  always_ff @(posedge pclk) apb_started_q <= 1'b1;
-  always_ff @(posedge clk_dsp) dsp_started_q <= 1'b1;
-
-  always_comb begin
+  always @(*) begin
     if (!apb_started_q) assume (!presetn);
     if (!dsp_started_q) assume (!rst_dsp_n);
   end
 
-  // OBSERVER
-  // request_id_q counts the rises of the START request, and the DSP side records the count
-  // of the request it serves, read across the crossing as only the formal tool can.
-  logic req;
-  logic req_seen_q = 1'b0;
-  logic [1:0] request_id_q = '0;
-  logic [1:0] request_id;
-  logic [1:0] served_id_q = '0;
-  logic served_q = 1'b0;
-  logic serve;
+  // RESET HISTORY
+  // DSP edges since the last APB reset, with the edge of this step counted as the next
+  reg [2:0] dsp_edges_q = 3'd7;
+  reg dsp_seen_after_q = 1'b0;  // dsp_rst_seen rose after the last DSP reset
+  reg apb_seen_after_q = 1'b0;  // apb_rst_seen rose after the last APB reset
+  reg stale_q = 1'b0;  // dsp_ready read low and no DONE commit answer raised since
+  reg dsp_reset_seen_q = 1'b0;  // a DSP reset after the start
+  wire commit_done_raised = dsp_live && answer_g[COMMIT] &&
+      (answer_data[2*COMMIT+:2] == RESULT_DONE);
 
-  assign req = cdc.cmd_req[CMD_START];
-  assign request_id = request_id_q + 2'(req && !req_seen_q);
-  assign serve = u_ctrl.u_cmd.g_cmd[CMD_START].u_cmd.pending && u_ctrl.ready &&
-      u_ctrl.u_cmd.g_cmd[CMD_START].u_cmd.req_sync;
+  always @($global_clock) begin
+    if (apb_reset) dsp_edges_q <= 3'd0;
+    else if (edge_dsp && dsp_edges_q != 3'd7) dsp_edges_q <= dsp_edges_q + 3'd1;
 
-  always_ff @(posedge pclk) begin
-    req_seen_q   <= req;
-    request_id_q <= request_id;
+    if (dsp_reset) dsp_seen_after_q <= 1'b0;
+    else if (dsp_seen && !dsp_seen_g) dsp_seen_after_q <= 1'b1;
+
+    if (apb_reset) apb_seen_after_q <= 1'b0;
+    else if (apb_seen && !apb_seen_g) apb_seen_after_q <= 1'b1;
+
+    if (commit_done_raised) stale_q <= 1'b0;
+    else if (edge_apb && !dsp_ready_sync_g) stale_q <= 1'b1;
+
+    if (dsp_reset && dsp_started_q) dsp_reset_seen_q <= 1'b1;
   end
 
-  always_ff @(posedge clk_dsp) begin
-    if (rst_dsp_n && serve) begin
-      served_id_q <= request_id;
-      served_q <= 1'b1;
+  // FLAG PROPERTIES
+  always @(*) begin
+    if (live) begin
+      // Every reset seen: DONE only after a seen raised after the last reset of that side
+      a_dsp_reset_seen : assert (!(dsp_live && dsp_done && !dsp_done_g) || dsp_seen_after_q);
+      a_apb_reset_seen : assert (!(apb_live && apb_done && !apb_done_g) || apb_seen_after_q);
+
+      // Active bank: after dsp_ready is read low, only a DONE raised since makes a bank active
+      a_active_bank : assert (!(apb_live && active_valid && !active_valid_g) || !stale_q);
     end
   end
 
-  always_ff @(posedge pclk) begin
-    if (presetn && u_regs.cmd_done[CMD_START]) begin
-      a_done_served : assert (served_q && served_id_q == request_id);
+  // PORTS
+  genvar port;
+  generate
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      wire [2:0] state_g = recv_state_g[3*port+:3];
+      wire rise = edge_apb && req[port] && !req_g[port];
+      wire take = apb_live && done_g[port];
+      wire serve_now = dsp_live && serve_g[port];
+      wire enter_pending = dsp_live && (state_g == RECV_IDLE) && dsp_ready_g &&
+          req_sync_g[port] && req_held_g[port];
+      wire raise = dsp_live && answer_g[port];
+      wire refuse = raise && (state_g == RECV_WAIT);
+
+      // Id of each request, counted by its rises
+      reg [2:0] id_q = 3'd0;
+      wire [2:0] id = id_q + {2'd0, rise};
+      reg open_q = 1'b0;  // raised and neither answered nor reset
+      reg reset_since_q = 1'b0;  // sender reset since the last rise
+      reg [7:0] served_mark_q = 8'd0;  // served, never cleared by a reset
+      reg [7:0] served_fresh_q = 8'd0;  // served since the last DSP reset
+      reg [7:0] taken_mark_q = 8'd0;
+
+      // Ids carried with the request through the DSP synchronizer
+      reg [2:0] id_first_q = 3'd0;
+      reg [2:0] id_second_q = 3'd0;
+      reg [2:0] id_held_q = 3'd0;
+      reg [2:0] pending_id_q = 3'd0;
+      reg [2:0] commit_id_q = 3'd0;
+      wire [2:0] serve_id = (port == COMMIT) ? commit_id_q : pending_id_q;
+
+      // Tag of the last acknowledge raised, carried back through the APB synchronizer
+      wire [2:0] raise_id = refuse ? id_second_q : pending_id_q;
+      wire raise_served = (port == COMMIT) ? (answer_data[2*port+:2] == RESULT_DONE) :
+          answer_served_g[port];
+      reg [5:0] tag_q = 6'd0;
+      wire [5:0] tag = raise ? {raise_id, raise_served, answer_data[2*port+:2]} : tag_q;
+      reg [5:0] tag_first_q = 6'd0;
+      reg [5:0] tag_second_q = 6'd0;
+      reg [5:0] tag_held_q = 6'd0;
+      wire [2:0] take_id = tag_second_q[5:3];
+      wire take_tag_served = tag_second_q[2];
+      wire [1:0] take_tag_data = tag_second_q[1:0];
+
+      always @($global_clock) begin
+        id_q <= id;
+        tag_q <= tag;
+
+        if (rise) open_q <= 1'b1;
+        else if (take || apb_reset) open_q <= 1'b0;
+
+        if (rise) reset_since_q <= 1'b0;
+        else if (apb_reset) reset_since_q <= 1'b1;
+
+        if (edge_dsp) begin
+          id_first_q  <= id_q;
+          id_second_q <= id_first_q;
+          id_held_q   <= id_second_q;
+        end
+        if (enter_pending) pending_id_q <= id_second_q;
+        if (dsp_live && sw_start_g) commit_id_q <= pending_id_q;
+
+        if (edge_apb) begin
+          tag_first_q  <= tag_q;
+          tag_second_q <= tag_first_q;
+          tag_held_q   <= tag_second_q;
+        end
+
+        if (dsp_reset) served_fresh_q <= 8'd0;
+        if (serve_now) begin
+          served_mark_q[serve_id]  <= 1'b1;
+          served_fresh_q[serve_id] <= 1'b1;
+        end
+        if (take) taken_mark_q[id_q] <= 1'b1;
+        if (rise) begin
+          served_mark_q[id]  <= 1'b0;
+          served_fresh_q[id] <= 1'b0;
+          taken_mark_q[id]   <= 1'b0;
+        end
+      end
+
+      always @(*) begin
+        if (live) begin
+          // No stale acknowledge: both samples taken were raised for the request held
+          assert (!take || (take_id == id_q && tag_held_q[5:3] == id_q));
+
+          // Served and not-served answers, and the data taken with them
+          assert (!take || take_served_g[port] == take_tag_served);
+          assert (!(take && take_served_g[port]) || served_mark_q[id_q]);
+          assert (!(take && !take_served_g[port]) || !served_fresh_q[id_q]);
+          assert (!(take && take_served_g[port]) || take_data_g[2*port+:2] == take_tag_data);
+
+          // No duplicate, on either side
+          assert (!serve_now || !served_mark_q[serve_id]);
+          assert (!take || !taken_mark_q[id_q]);
+
+          // No loss: a request ends before the next of its port is raised
+          assert (!rise || !open_q);
+
+          // None served in reset, and a request whose sender was reset only from the
+          // synchronizer
+          assert (!serve_now || serve_id == id_q);
+          assert (!serve_now || dsp_ready_g);
+          assert (!refuse || dsp_done_g);
+          assert (!(serve_now && reset_since_q) || dsp_edges_q < SYNC_STAGES + 2);
+        end
+      end
+
+`ifdef PROGRESS
+      // Command progress: answered within the bound unless a reset comes
+      reg [7:0] wait_q = 8'd0;
+      reg quiet_since_q = 1'b0;  // no reset of either side since the rise
+
+      always @($global_clock) begin
+        if (rise) wait_q <= 8'd0;
+        else if (wait_q != 8'hff) wait_q <= wait_q + 8'd1;
+        if (rise) quiet_since_q <= 1'b1;
+        else if (apb_reset || dsp_reset) quiet_since_q <= 1'b0;
+      end
+
+      if (port < 2) begin : g_progress
+        always @(*) begin
+          if (live) begin
+            assert (!(req[port] && quiet_since_q && wait_q > CMD_BOUND));
+          end
+        end
+      end
+`endif
+
+`ifdef COVER
+      always @(*) begin
+        if (live) begin
+          cover (refuse);
+          cover (take && !take_served_g[port]);
+          cover (serve_now && dsp_reset_seen_q);
+        end
+      end
+`endif
+    end
+  endgenerate
+
+`ifdef PROGRESS
+  // FAIRNESS AND RECOVERY
+  reg [1:0] apb_idle_q = 2'd0;
+  reg [1:0] dsp_idle_q = 2'd0;
+  reg [8:0] quiet_q = 9'd0;
+
+  always @($global_clock) begin
+    apb_idle_q <= edge_apb ? 2'd0 : apb_idle_q + 2'd1;
+    dsp_idle_q <= edge_dsp ? 2'd0 : dsp_idle_q + 2'd1;
+    if (apb_reset || dsp_reset) quiet_q <= 9'd0;
+    else if (quiet_q != 9'h1ff) quiet_q <= quiet_q + 9'd1;
+  end
+
+  always @(*) begin
+    assume (apb_idle_q < R);
+    assume (dsp_idle_q < R);
+    if (live) begin
+      a_ready_progress : assert (quiet_q <= READY_BOUND || (apb_ready && dsp_ready));
     end
   end
+`endif
+
+`ifdef COVER
+  // COVER POINTS
+  wire commit_take = apb_live && done_g[COMMIT];
+  reg [2:0] apb_edges_q = 3'd7;  // pclk edges since the last DSP reset
+  reg done_before_q = 1'b0;  // the DSP flag state reached DONE before the last DSP reset
+  reg done_then_q = 1'b0;
+
+  always @($global_clock) begin
+    if (dsp_reset) apb_edges_q <= 3'd0;
+    else if (edge_apb && apb_edges_q != 3'd7) apb_edges_q <= apb_edges_q + 3'd1;
+    if (dsp_reset) done_before_q <= done_then_q;
+    if (dsp_reset) done_then_q <= 1'b0;
+    else if (dsp_done) done_then_q <= 1'b1;
+  end
+
+  always @(*) begin
+    if (live) begin
+      c_dsp_wait_seen_high : cover (rst_dsp_n && !dsp_flag && !dsp_done && dsp_seen);
+      c_apb_wait_seen_high : cover (presetn && !apb_flag && !apb_done && apb_seen);
+      c_commit_after_dsp_reset :
+      cover (commit_take && dsp_reset_seen_q && apb_edges_q <= SYNC_STAGES + 1);
+      c_torn : cover (torn);
+      c_done_twice : cover (dsp_live && dsp_done && !dsp_done_g && done_before_q);
+      c_apb_ready_first : cover (apb_ready && !dsp_ready);
+    end
+  end
+`endif
 endmodule

@@ -15,6 +15,7 @@ module stg_apb_regs_chk
     input logic                         apb_rst_flag,
     input logic                         apb_rst_seen_sync,
     input logic                         dsp_rst_flag,
+    input logic                         dsp_ready_sync,
     input logic                         commit_req,
     input group_mask_t                  commit_mask,
     input bank_t                        commit_bank,
@@ -43,7 +44,15 @@ module stg_apb_regs_chk
     input logic        [      CMDS-1:0] cmd_start,
     input logic        [      CMDS-1:0] cmd_busy,
     input logic                         hist_start,
-    input logic                         hist_busy
+    input logic                         hist_busy,
+    input logic        [      CMDS-1:0] cmd_done,
+    input logic        [      CMDS-1:0] cmd_served_sync,
+    input logic        [          31:0] snap_word,
+    input logic                         snapshot_done,
+    input logic                         hist_done,
+    input logic                         hist_served_sync,
+    input logic        [          15:0] hist_data,
+    input logic                         hist_not_served
 );
   default clocking @(posedge pclk);
   endclocking
@@ -52,24 +61,19 @@ module stg_apb_regs_chk
 
   // PREVIOUS CYCLE
   // Every history-based property needs the previous cycle out of reset too
-  logic                         live_q;
-  logic                         commit_busy_q;
-  group_mask_t                  commit_mask_q;
-  bank_t                        commit_bank_q;
-  ctrl_grp_t                    commit_ctrl_q;
-  logic                         irq_expected_q;
-  logic                         ready_q;
-  logic                         dsp_rst_flag_q;
-  logic                         apb_rst_seen_q;
-  logic                         commit_ack_q;
-  logic                         hist_ack_q;
-  logic                         hist_busy_q;
-  logic        [           8:0] hist_addr_q;
-  logic        [      CMDS-1:0] cmd_ack_q;
-  logic        [DSP_EVENTS-1:0] clear_ack_q;
-  logic                         access;
-  logic                         commit_data_held;
-  logic                         commit_ctrl_held;
+  logic              live_q;
+  logic              commit_busy_q;
+  group_mask_t       commit_mask_q;
+  bank_t             commit_bank_q;
+  ctrl_grp_t         commit_ctrl_q;
+  logic              irq_expected_q;
+  logic              ready_q;
+  logic              apb_rst_seen_q;
+  logic              hist_busy_q;
+  logic        [8:0] hist_addr_q;
+  logic              access;
+  logic              commit_data_held;
+  logic              commit_ctrl_held;
 
   always_ff @(posedge pclk) begin
     live_q <= presetn;
@@ -79,14 +83,9 @@ module stg_apb_regs_chk
     commit_ctrl_q <= commit_ctrl;
     irq_expected_q <= |(irq_status & irq_enable);
     ready_q <= ready;
-    dsp_rst_flag_q <= dsp_rst_flag;
     apb_rst_seen_q <= apb_rst_seen_sync;
-    commit_ack_q <= commit_ack;
-    hist_ack_q <= hist_ack;
     hist_busy_q <= hist_busy;
     hist_addr_q <= hist_addr;
-    cmd_ack_q <= cmd_ack;
-    clear_ack_q <= clear_ack;
   end
 
   assign access = psel && penable;
@@ -106,30 +105,51 @@ module stg_apb_regs_chk
   // OWN RESET
   a_reset_quiet :
   assert property (@(posedge pclk) disable iff (1'b0)
-      !presetn |=> apb_rst_flag && !commit_req && (cmd_req == '0) && !hist_req &&
+      !presetn |=> !apb_rst_flag && !ready && !commit_req && (cmd_req == '0) && !hist_req &&
           (clear_req == '0) && !irq);
 
   // IN-RESET FLAGS
+  a_flag_raise :
+  assert property (live_q && $rose(apb_rst_flag) |-> !apb_rst_seen_q);
   a_flag_clear :
   assert property (live_q && $fell(apb_rst_flag) |-> apb_rst_seen_q);
+  a_ready_dsp :
+  assert property (ready |-> dsp_ready_sync && !apb_rst_flag);
 
   // REQUESTS
-  logic [      CMDS-1:0] held_cmd;
+  // A request falls only on its answer, the acknowledge read high on two edges through the
+  // synchronizer, whatever the resets of the DSP side.
+  localparam int unsigned ACK_AGE = SYNC_STAGES + 2;
+
+  logic [ACK_AGE-1:0] commit_ack_age_q;
+  logic [ACK_AGE-1:0] hist_ack_age_q;
+  logic [ACK_AGE-1:0][CMDS-1:0] cmd_ack_age_q;
+  logic [ACK_AGE-1:0][DSP_EVENTS-1:0] clear_ack_age_q;
+  logic [CMDS-1:0] held_cmd;
   logic [DSP_EVENTS-1:0] held_clear;
 
-  assign held_cmd   = cmd_ack_q | {CMDS{!ready_q || dsp_rst_flag_q}};
-  assign held_clear = clear_ack_q | {DSP_EVENTS{!ready_q || dsp_rst_flag_q}};
+  always_ff @(posedge pclk) begin
+    commit_ack_age_q <= {commit_ack_age_q[ACK_AGE-2:0], commit_ack};
+    hist_ack_age_q <= {hist_ack_age_q[ACK_AGE-2:0], hist_ack};
+    cmd_ack_age_q <= {cmd_ack_age_q[ACK_AGE-2:0], cmd_ack};
+    clear_ack_age_q <= {clear_ack_age_q[ACK_AGE-2:0], clear_ack};
+  end
 
-  // A request rises only while ready and falls only after its acknowledge, unless a reset
-  // of the DSP side ends it. Signals of the DSP side are taken at the deciding edge.
+  assign held_cmd   = cmd_ack_age_q[SYNC_STAGES] & cmd_ack_age_q[SYNC_STAGES+1];
+  assign held_clear = clear_ack_age_q[SYNC_STAGES] & clear_ack_age_q[SYNC_STAGES+1];
+
   a_commit_rise :
   assert property (live_q && $rose(commit_req) |-> ready_q);
   a_commit_held :
-  assert property (live_q && $fell(commit_req) |-> commit_ack_q || !ready_q || dsp_rst_flag_q);
+  assert property (live_q && $fell(
+      commit_req
+  ) |-> commit_ack_age_q[SYNC_STAGES] && commit_ack_age_q[SYNC_STAGES+1]);
   a_hist_rise :
   assert property (live_q && $rose(hist_req) |-> ready_q);
   a_hist_held :
-  assert property (live_q && $fell(hist_req) |-> hist_ack_q || !ready_q || dsp_rst_flag_q);
+  assert property (live_q && $fell(
+      hist_req
+  ) |-> hist_ack_age_q[SYNC_STAGES] && hist_ack_age_q[SYNC_STAGES+1]);
 
   for (genvar index = 0; index < CMDS; index++) begin : g_cmd
     a_cmd_rise :
@@ -181,9 +201,18 @@ module stg_apb_regs_chk
   a_result_legal :
   assert property (result != 2'd3);
 
-  // A reset of the DSP side leaves no bank active once the flag has crossed
+  // A reset of the DSP side leaves no bank active once dsp_ready has been read low
   a_dsp_reset_inactive :
-  assert property ($rose(dsp_rst_flag) ##4 dsp_rst_flag |-> !active_valid);
+  assert property (!dsp_ready_sync |=> !active_valid);
+
+  // NOT-SERVED ANSWERS
+  // A refused SNAPSHOT or histogram read leaves the returned values as they were
+  a_refused_snapshot :
+  assert property (cmd_done[CMD_SNAPSHOT] && !cmd_served_sync[CMD_SNAPSHOT] |=> $stable(
+      snap_word
+  ) && !snapshot_done);
+  a_refused_hist :
+  assert property (hist_done && !hist_served_sync |=> $stable(hist_data) && hist_not_served);
 
 endmodule
 
@@ -200,6 +229,7 @@ bind stg_apb_regs stg_apb_regs_chk u_chk (
     .apb_rst_flag(cdc.apb_rst_flag),
     .apb_rst_seen_sync(apb_rst_seen_sync),
     .dsp_rst_flag(cdc.dsp_rst_flag),
+    .dsp_ready_sync(dsp_ready_sync),
     .commit_req(cdc.commit_req),
     .commit_mask(cdc.commit_mask),
     .commit_bank(cdc.commit_bank),
@@ -227,5 +257,13 @@ bind stg_apb_regs stg_apb_regs_chk u_chk (
     .cmd_start(cmd_start),
     .cmd_busy(cmd_busy),
     .hist_start(hist_start),
-    .hist_busy(hist_busy)
+    .hist_busy(hist_busy),
+    .cmd_done(cmd_done),
+    .cmd_served_sync(cmd_served_sync),
+    .snap_word(snapshot_q.prbs_errors),
+    .snapshot_done(snapshot_done_q),
+    .hist_done(hist_done),
+    .hist_served_sync(hist_served_sync),
+    .hist_data(hist_data_q),
+    .hist_not_served(hist_not_served_q)
 );

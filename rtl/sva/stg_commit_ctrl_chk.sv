@@ -8,6 +8,7 @@ module stg_commit_ctrl_chk
     input logic                         apb_rst_flag,
     input logic                         apb_rst_seen,
     input logic                         dsp_rst_flag,
+    input logic                         dsp_ready,
     input logic                         apb_rst_flag_sync,
     input logic                         dsp_rst_seen_sync,
     input logic                         commit_req,
@@ -15,9 +16,11 @@ module stg_commit_ctrl_chk
     input logic        [           1:0] commit_result,
     input logic        [      CMDS-1:0] cmd_req,
     input logic        [      CMDS-1:0] cmd_ack,
+    input logic        [      CMDS-1:0] cmd_served,
     input status_t                      snapshot,
     input logic                         hist_req,
     input logic                         hist_ack,
+    input logic                         hist_served,
     input logic        [          15:0] hist_data,
     input logic        [DSP_EVENTS-1:0] clear_req,
     input logic        [DSP_EVENTS-1:0] clear_ack,
@@ -77,6 +80,9 @@ module stg_commit_ctrl_chk
   logic                     hist_ack_q;
   logic    [          15:0] hist_data_q;
   logic    [      CMDS-1:0] cmd_ack_q;
+  logic    [      CMDS-1:0] cmd_served_q;
+  logic                     hist_served_q;
+  logic                     dsp_ready_q;
   status_t                  snapshot_q;
   logic                     upd_accept_q;
   logic    [ UPD_SEL_W-1:0] upd_sel_q;
@@ -106,6 +112,9 @@ module stg_commit_ctrl_chk
     hist_ack_q <= hist_ack;
     hist_data_q <= hist_data;
     cmd_ack_q <= cmd_ack;
+    cmd_served_q <= cmd_served;
+    hist_served_q <= hist_served;
+    dsp_ready_q <= dsp_ready;
     snapshot_q <= snapshot;
     upd_accept_q <= upd_accept;
     upd_sel_q <= upd_sel;
@@ -137,15 +146,56 @@ module stg_commit_ctrl_chk
   assign copy = seq_start || sw_start;
   assign commit_ack_rise = commit_ack && !commit_ack_q;
 
+  // REQUEST HISTORY
+  // A receiver acts on a request sampled up to SYNC_STAGES + 1 edges earlier
+  localparam int unsigned REQ_AGE = SYNC_STAGES + 2;
+
+  logic [REQ_AGE-1:0] commit_req_age_q;
+  logic [REQ_AGE-1:0] hist_req_age_q;
+  logic [REQ_AGE-1:0][CMDS-1:0] cmd_req_age_q;
+  logic [REQ_AGE-1:0][DSP_EVENTS-1:0] clear_req_age_q;
+  logic commit_req_recent;
+  logic hist_req_recent;
+  logic [CMDS-1:0] cmd_req_recent;
+  logic [DSP_EVENTS-1:0] clear_req_recent;
+
+  always_ff @(posedge clk_dsp) begin
+    commit_req_age_q <= {commit_req_age_q[REQ_AGE-2:0], commit_req};
+    hist_req_age_q <= {hist_req_age_q[REQ_AGE-2:0], hist_req};
+    cmd_req_age_q <= {cmd_req_age_q[REQ_AGE-2:0], cmd_req};
+    clear_req_age_q <= {clear_req_age_q[REQ_AGE-2:0], clear_req};
+  end
+
+  always_comb begin
+    commit_req_recent = |commit_req_age_q;
+    hist_req_recent = |hist_req_age_q;
+    cmd_req_recent = '0;
+    clear_req_recent = '0;
+    for (int age = 0; age < REQ_AGE; age++) begin
+      cmd_req_recent |= cmd_req_age_q[age];
+      clear_req_recent |= clear_req_age_q[age];
+    end
+  end
+
   // OWN RESET
   a_reset_state :
   assert property (@(posedge clk_dsp) disable iff (1'b0)
-      !rst_dsp_n |=> dsp_rst_flag && !apb_rst_seen && !commit_ack && (cmd_ack == '0) &&
-          !hist_ack && (clear_ack == '0) && !work_tag && (state == STATE_IDLE) && !flip);
+      !rst_dsp_n |=> !dsp_rst_flag && !dsp_ready && !apb_rst_seen && !commit_ack &&
+          (cmd_ack == '0) && !hist_ack && (clear_ack == '0) && !work_tag &&
+          (state == STATE_IDLE) && !flip);
 
   // IN-RESET FLAGS
+  // The flag rises only on a low seen sample after the reset and falls into DONE on a high
+  a_flag_raise :
+  assert property (live_q && $rose(dsp_rst_flag) |-> !dsp_rst_seen_q && !dsp_ready_q);
   a_flag_clear :
-  assert property (live_q && $fell(dsp_rst_flag) |-> dsp_rst_seen_q);
+  assert property (live_q && $fell(dsp_rst_flag) |-> dsp_rst_seen_q && dsp_ready);
+  a_flag_state :
+  assert property (!(dsp_rst_flag && dsp_ready));
+  a_done_held :
+  assert property (live_q && dsp_ready_q |-> dsp_ready);
+  a_ready_done :
+  assert property (ready |-> dsp_ready);
   a_seen_rise :
   assert property (live_q && $rose(apb_rst_seen) |-> apb_rst_flag_sync_q);
   a_seen_idle :
@@ -155,15 +205,33 @@ module stg_commit_ctrl_chk
   // An acknowledge rises only for a request, falls only after it, and its data holds while
   // it is high. Signals of the configuration side are taken at the deciding edge.
   a_commit_ack_rise :
-  assert property (live_q && commit_ack_rise |-> commit_req_q || apb_rst_flag_q);
+  assert property (live_q && commit_ack_rise |-> commit_req_recent && dsp_ready_q);
   a_commit_ack_fall :
-  assert property (live_q && $fell(commit_ack) |-> !commit_req_q || !ready_q);
+  assert property (live_q && $fell(commit_ack) |-> !commit_req_age_q[SYNC_STAGES]);
   a_commit_result :
   assert property (live_q && commit_ack_q && commit_ack |-> commit_result == commit_result_q);
+  a_refuse_aborted :
+  assert property (live_q && commit_ack_rise && !ready_q |-> commit_result == RESULT_ABORTED);
+
+  // Returned values change only on the edge that raises an acknowledge, also across a reset
+  a_result_kept :
+  assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
+      live_q
+  ) && !commit_ack_rise |-> commit_result == commit_result_q);
+  a_hist_data_kept :
+  assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
+      live_q
+  ) && !(hist_ack && !hist_ack_q) |-> hist_data == hist_data_q && hist_served == hist_served_q);
+  a_snapshot_kept :
+  assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
+      live_q
+  ) && !(cmd_ack[CMD_SNAPSHOT] && !cmd_ack_q[CMD_SNAPSHOT]) |-> snapshot == snapshot_q);
   a_commit_result_legal :
   assert property (commit_ack |-> commit_result inside {RESULT_DONE, RESULT_ABORTED});
   a_hist_ack_rise :
-  assert property (live_q && $rose(hist_ack) |-> hist_req_q || apb_rst_flag_q);
+  assert property (live_q && $rose(hist_ack) |-> hist_req_recent && dsp_ready_q);
+  a_hist_ack_fall :
+  assert property (live_q && $fell(hist_ack) |-> !hist_req_age_q[SYNC_STAGES]);
   a_hist_data :
   assert property (live_q && hist_ack_q && hist_ack |-> hist_data == hist_data_q);
   a_snapshot :
@@ -172,16 +240,23 @@ module stg_commit_ctrl_chk
 
   for (genvar index = 0; index < CMDS; index++) begin : g_cmd
     a_cmd_ack_rise :
-    assert property (live_q && $rose(cmd_ack[index]) |-> cmd_req_q[index] || apb_rst_flag_q);
+    assert property (live_q && $rose(cmd_ack[index]) |-> cmd_req_recent[index] && dsp_ready_q);
     a_cmd_ack_fall :
-    assert property (live_q && $fell(cmd_ack[index]) |-> !cmd_req_q[index] || !ready_q);
+    assert property (live_q && $fell(cmd_ack[index]) |-> !cmd_req_age_q[SYNC_STAGES][index]);
+    a_cmd_served_kept :
+    assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
+        live_q
+    ) && !(cmd_ack[index] && !cmd_ack_q[index]) |-> cmd_served[index] == cmd_served_q[index]);
+    // A command is pulsed only while ready
+    a_cmd_pulse_ready :
+    assert property (cmd_pulse[index] |-> ready);
     a_cmd_pulse :
     assert property (cmd_pulse[index] |=> !cmd_pulse[index]);
   end
 
   for (genvar index = 0; index < DSP_EVENTS; index++) begin : g_clear
     a_clear_ack_rise :
-    assert property (live_q && $rose(clear_ack[index]) |-> clear_req_q[index] || apb_rst_flag_q);
+    assert property (live_q && $rose(clear_ack[index]) |-> clear_req_recent[index] && dsp_ready_q);
   end
 
   // HISTOGRAM READOUT
@@ -359,6 +434,7 @@ bind stg_commit_ctrl stg_commit_ctrl_chk u_chk (
     .apb_rst_flag(cdc.apb_rst_flag),
     .apb_rst_seen(cdc.apb_rst_seen),
     .dsp_rst_flag(cdc.dsp_rst_flag),
+    .dsp_ready(cdc.dsp_ready),
     .apb_rst_flag_sync(apb_rst_flag_sync),
     .dsp_rst_seen_sync(dsp_rst_seen_sync),
     .commit_req(cdc.commit_req),
@@ -366,9 +442,11 @@ bind stg_commit_ctrl stg_commit_ctrl_chk u_chk (
     .commit_result(cdc.commit_result),
     .cmd_req(cdc.cmd_req),
     .cmd_ack(cdc.cmd_ack),
+    .cmd_served(cdc.cmd_served),
     .snapshot(cdc.status),
     .hist_req(cdc.hist_req),
     .hist_ack(cdc.hist_ack),
+    .hist_served(cdc.hist_served),
     .hist_data(cdc.hist_data),
     .clear_req(cdc.clear_req),
     .clear_ack(cdc.clear_ack),
