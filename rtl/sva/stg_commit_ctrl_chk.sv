@@ -177,6 +177,22 @@ module stg_commit_ctrl_chk
     end
   end
 
+  // RETURNED VALUES
+  // These registers have no reset, so their checks start on the second edge after the first
+  // reset edge, once every copy above holds a real sample.
+  logic reset_seen;
+  logic tracking;
+
+  initial begin
+    reset_seen = 1'b0;
+    tracking   = 1'b0;
+  end
+
+  always @(posedge clk_dsp) begin
+    if (!rst_dsp_n) reset_seen <= 1'b1;
+    tracking <= reset_seen;
+  end
+
   // OWN RESET
   a_reset_state :
   assert property (@(posedge clk_dsp) disable iff (1'b0)
@@ -215,17 +231,16 @@ module stg_commit_ctrl_chk
 
   // Returned values change only on the edge that raises an acknowledge, also across a reset
   a_result_kept :
-  assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
-      live_q
-  ) && !commit_ack_rise |-> commit_result == commit_result_q);
+  assert property (@(posedge clk_dsp) disable iff (1'b0)
+      tracking && !commit_ack_rise |-> commit_result == commit_result_q);
   a_hist_data_kept :
-  assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
-      live_q
-  ) && !(hist_ack && !hist_ack_q) |-> hist_data == hist_data_q && hist_served == hist_served_q);
+  assert property (@(posedge clk_dsp) disable iff (1'b0)
+      tracking && !(hist_ack && !hist_ack_q) |->
+          hist_data == hist_data_q && hist_served == hist_served_q);
   a_snapshot_kept :
-  assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
-      live_q
-  ) && !(cmd_ack[CMD_SNAPSHOT] && !cmd_ack_q[CMD_SNAPSHOT]) |-> snapshot == snapshot_q);
+  assert property (@(posedge clk_dsp) disable iff (1'b0)
+      tracking && !(cmd_ack[CMD_SNAPSHOT] && !cmd_ack_q[CMD_SNAPSHOT]) |->
+          snapshot == snapshot_q);
   a_commit_result_legal :
   assert property (commit_ack |-> commit_result inside {RESULT_DONE, RESULT_ABORTED});
   a_hist_ack_rise :
@@ -244,9 +259,9 @@ module stg_commit_ctrl_chk
     a_cmd_ack_fall :
     assert property (live_q && $fell(cmd_ack[index]) |-> !cmd_req_age_q[SYNC_STAGES][index]);
     a_cmd_served_kept :
-    assert property (@(posedge clk_dsp) disable iff (1'b0) $past(
-        live_q
-    ) && !(cmd_ack[index] && !cmd_ack_q[index]) |-> cmd_served[index] == cmd_served_q[index]);
+    assert property (@(posedge clk_dsp) disable iff (1'b0)
+        tracking && !(cmd_ack[index] && !cmd_ack_q[index]) |->
+            cmd_served[index] == cmd_served_q[index]);
     // A command is pulsed only while ready
     a_cmd_pulse_ready :
     assert property (cmd_pulse[index] |-> ready);

@@ -59,17 +59,19 @@ module stg_ctl_cdc_chk
 
   // verilog_format: off
   // CONFIGURATION SIDE
-  // A synchronized view may be three samples old, so the rules look back that far
+  // A synchronized view may be three samples old, so the rules look back that far. A
+  // request falls only on its answer or its own reset, never on a DSP reset.
   for (genvar index = 0; index < REQUESTS; index++) begin : g_request
     assert property (@(posedge pclk) disable iff (!apb_live)
         $fell(request[index]) |->
-            $past(acknowledge[index]) || $past(acknowledge[index], 2) ||
-            $past(acknowledge[index], 3) || $past(cdc.dsp_rst_flag) || !$past(presetn))
+            $past(acknowledge[index], 2) || $past(acknowledge[index], 3) ||
+            $past(acknowledge[index], 4) || !$past(presetn))
     else bench_error($sformatf("request %0d fell before its acknowledge", index));
 
     assert property (@(posedge pclk) disable iff (!apb_live)
         $rose(request[index]) |->
             !$past(cdc.apb_rst_flag) && !$past(cdc.dsp_rst_seen) && !$past(acknowledge[index]) &&
+            ($past(cdc.dsp_ready, 2) || $past(cdc.dsp_ready, 3) || $past(cdc.dsp_ready, 4)) &&
             !($past(cdc.dsp_rst_flag) && $past(cdc.dsp_rst_flag, 2) &&
               $past(cdc.dsp_rst_flag, 3)))
     else bench_error($sformatf("request %0d rose while not ready or acknowledged", index));
@@ -86,8 +88,8 @@ module stg_ctl_cdc_chk
   else bench_error("histogram address changed during the handshake");
 
   assert property (@(posedge pclk) disable iff (!apb_live)
-      !presetn |=> cdc.apb_rst_flag && request == '0)
-  else bench_error("APB reset without the flag up and the requests down");
+      !presetn |=> !cdc.apb_rst_flag && request == '0)
+  else bench_error("APB reset with the flag up or a request up");
 
   assert property (@(posedge pclk) disable iff (!apb_live)
       $fell(cdc.apb_rst_flag) |->
@@ -102,9 +104,10 @@ module stg_ctl_cdc_chk
 
   // DSP SIDE
   for (genvar index = 0; index < REQUESTS; index++) begin : g_acknowledge
-    // An APB reset may drop the request just before the acknowledge rises
+    // An APB reset may drop the request while it is still in the synchronizer
     assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n || !dsp_live)
-        $rose(acknowledge[index]) |-> request[index] || cdc.apb_rst_flag)
+        $rose(acknowledge[index]) |->
+            $past(request[index], 2) || $past(request[index], 3) || $past(request[index], 4))
     else bench_error($sformatf("acknowledge %0d rose without a request", index));
 
     assert property (@(posedge clk_dsp) disable iff (!dsp_live)
@@ -129,8 +132,8 @@ module stg_ctl_cdc_chk
   else bench_error("histogram data changed while acknowledged");
 
   assert property (@(posedge clk_dsp) disable iff (!dsp_live)
-      !rst_dsp_n |=> cdc.dsp_rst_flag && acknowledge == '0)
-  else bench_error("DSP reset without the flag up and the acknowledges down");
+      !rst_dsp_n |=> !cdc.dsp_rst_flag && !cdc.dsp_ready && acknowledge == '0)
+  else bench_error("DSP reset with the flag up, dsp_ready up or an acknowledge up");
 
   assert property (@(posedge clk_dsp) disable iff (!dsp_live)
       $fell(cdc.dsp_rst_flag) |->

@@ -437,6 +437,7 @@ task automatic wait_hist_done();
     read_reg(REG_HIST_DATA, data);
     if (data[31]) begin
       hist_busy_possible = 0;
+      if (data[30]) return;
       if (data[15:0] !== hist_pattern(model.hist_addr, model.hist_salt))
         bench_error($sformatf(
                     "HIST_DATA 0x%08h for bin %0d, expected count 0x%04h",

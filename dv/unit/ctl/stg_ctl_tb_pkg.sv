@@ -219,8 +219,8 @@ package stg_ctl_tb_pkg;
   function automatic word_t reserved_bits(logic [ADDR_W-1:0] addr);
     case (addr)
       REG_IRQ_STATUS: return ~32'h0000_007f;
-      REG_CMD_STATUS: return ~32'h0000_011f;
-      REG_HIST_DATA: return ~32'h8000_ffff;
+      REG_CMD_STATUS: return ~32'h001f_011f;
+      REG_HIST_DATA: return ~32'hc000_ffff;
       REG_SNAP_CDR: return ~32'h0000_037f;
       REG_SNAP_AGC: return ~32'h0000_013f;
       REG_SNAP_SET: return ~32'h01f1_ffff;
@@ -311,6 +311,8 @@ package stg_ctl_tb_pkg;
     logic [DSP_EVENTS-1:0] pulse_since_dsp;
     bit commit_event_possible;
     logic [CMDS-1:0] cmd_busy_possible;
+    logic [CMDS-1:0] cmd_refuse_possible;  // in flight across a DSP reset since its start
+    bit hist_refuse_possible;
     bit snap_done_possible;
     int snap_state;  // 0 registers at reset, 1 pattern of snap_count, 2 snapshot in flight
     logic [31:0] snap_count;
@@ -419,6 +421,8 @@ package stg_ctl_tb_pkg;
       pulse_since_apb = pulse_since_dsp;
       commit_event_possible = 0;
       cmd_busy_possible = '0;
+      cmd_refuse_possible = '0;
+      hist_refuse_possible = 0;
       snap_done_possible = 0;
       snap_state = 0;
       snap_count = '0;
@@ -462,6 +466,8 @@ package stg_ctl_tb_pkg;
       end
       if (active_valid) active_clear_pending = 1;
       if (unresolved != null) reset_after_unresolved = 1;
+      cmd_refuse_possible |= cmd_busy_possible;
+      if (hist_started) hist_refuse_possible = 1;
       dsp_reset_start_pclk = pclk_edges;
       dsp_reset_seen_once  = 1;
     endfunction
@@ -821,10 +827,15 @@ package stg_ctl_tb_pkg;
           error($sformatf("CMD_STATUS busy 0x%02h with no command in flight", data[CMDS-1:0]));
         cmd_busy_possible &= data[CMDS-1:0];
         if (data[8] && !snap_done_possible) error("CMD_STATUS shows a snapshot that never ran");
+        if ((data[16+:CMDS] & ~cmd_refuse_possible) != 0)
+          error($sformatf("CMD_STATUS not served 0x%02h with no DSP reset in flight",
+                          data[16+:CMDS]));
       end else if (addr == REG_HIST_DATA) begin
         if (!hist_started) begin
           if (data != 0) error($sformatf("HIST_DATA 0x%08h before any read", data));
-        end else if (data[31] && data[15:0] != hist_pattern(
+        end else if (data[30] && !hist_refuse_possible) begin
+          error("HIST_DATA read not served with no DSP reset in flight");
+        end else if (data[31] && !data[30] && data[15:0] != hist_pattern(
                 hist_addr, hist_salt
             ) && data[15:0] != hist_pattern(
                 hist_previous, hist_salt

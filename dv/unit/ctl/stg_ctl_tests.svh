@@ -340,20 +340,35 @@ task automatic test_dsp_reset(bit mid_commit);
         if (slverr !== 1'b1) bench_error("COMMIT accepted in the first cycle after a DSP reset");
       end
       1: begin
+        // A commit in flight stays busy until the DSP side refuses it
         dsp_reset_then_access(10, 1'b0, REG_COMMIT_STATUS, '0, data, slverr);
-        expect_status(data, 1'b0, mid_commit ? RESULT_ABORTED : RESULT_DONE, 1'b0, 1'b0,
-                      "first cycle after a DSP reset");
+        if (mid_commit) begin
+          if (data[0] !== 1'b1 || data[3] !== 1'b0 || data[5] !== 1'b0)
+            bench_error($sformatf(
+                        "first cycle after a DSP reset: COMMIT_STATUS 0x%08h, expected busy, no active bank and not ready",
+                        data));
+        end else begin
+          expect_status(data, 1'b0, RESULT_DONE, 1'b0, 1'b0, "first cycle after a DSP reset");
+        end
       end
       default: begin
+        // The committed bank stays locked until the commit in flight is answered
         dsp_reset_then_access(10, 1'b1, bank_addr(bank_select, 0), 32'h0000_0155, data, slverr);
-        if (slverr !== 1'b0) bench_error("bank write refused in the first cycle after a DSP reset");
-        model.bank[bank_select][0] = 32'h0000_0155 & bank_field_mask(VARIANT) [0];
+        if (mid_commit) begin
+          if (slverr !== 1'b1)
+            bench_error("write to the bank of a commit in flight accepted after a DSP reset");
+        end else begin
+          if (slverr !== 1'b0)
+            bench_error("bank write refused in the first cycle after a DSP reset");
+          model.bank[bank_select][0] = 32'h0000_0155 & bank_field_mask(VARIANT) [0];
+        end
       end
     endcase
     if (mid_commit && record.flipped && round % 2 == 0) bench_error("aborted commit flipped");
 
     // Status after the handshake; banks keep their contents
     wait_ready(5.0);
+    wait_commit_end(20.0);
     read_reg(REG_COMMIT_STATUS, data);
     expect_status(data, 1'b0, mid_commit ? RESULT_ABORTED : RESULT_DONE, 1'b0, 1'b1,
                   "after a DSP reset");
@@ -864,6 +879,131 @@ task automatic test_random();
            model.aborted_count, model.flip_count);
 endtask
 
+// RESETS CLOSE TOGETHER
+// Outcome of a START that software saw accepted: served once, or answered as not served
+// with no pulse after the last DSP reset. Returns the not-served bit.
+task automatic check_start_outcome(input int pulses_before, input int pulses_at_reset,
+                                   output bit not_served);
+  /*verilator no_inline_task*/
+  word_t data;
+  wait_cmd_idle(CMD_START);
+  read_reg(REG_CMD_STATUS, data);
+  not_served = data[16];
+  dsp_wait(4);
+  if (cmd_pulses[CMD_START] - pulses_before > 1)
+    bench_error($sformatf("START served %0d times", cmd_pulses[CMD_START] - pulses_before));
+  if (!not_served && cmd_pulses[CMD_START] - pulses_at_reset != 1)
+    bench_error("START answered as served without a pulse after the last DSP reset");
+  if (not_served && cmd_pulses[CMD_START] != pulses_at_reset)
+    bench_error("START answered as not served but pulsed after the last DSP reset");
+endtask
+
+// Two one-cycle DSP resets a synchronizer delay apart, with START written between them. The
+// DSP side is in WAIT throughout, so a START that the configuration side accepted is
+// answered as not served.
+task automatic test_dsp_reset_twice_start();
+  /*verilator no_inline_task*/
+  logic slverr;
+  int pulses_before;
+  int pulses_at_reset;
+  int accepted;
+  bit not_served;
+  accepted = 0;
+  for (int round = 0; round < 12; round++) begin
+    wait_ready(5.0);
+    pulses_before = cmd_pulses[CMD_START];
+    fork
+      begin
+        @(posedge pclk);
+        dsp_wait(round % 2);
+        dsp_reset_pulse(1);
+        for (int count = 0; count < 3 && cdc.cmd_req[CMD_START] !== 1'b1; count++) dsp_wait(1);
+        dsp_wait(round / 4);
+        dsp_reset_pulse(1);
+        pulses_at_reset = cmd_pulses[CMD_START];
+      end
+      write_reg_strobe(REG_CMD, 32'(1 << CMD_START), 4'hf, slverr);
+    join
+    if (slverr === 1'b0) begin
+      accepted++;
+      check_start_outcome(pulses_before, pulses_at_reset, not_served);
+      if (!not_served) bench_error("START raised between two DSP resets was served");
+    end
+    wait_ready(5.0);
+    pulses_before = cmd_pulses[CMD_START];
+    write_reg(REG_CMD, 32'(1 << CMD_START));
+    check_start_outcome(pulses_before, pulses_before, not_served);
+    if (not_served) bench_error("START after the recovery answered as not served");
+  end
+  if (accepted == 0) bench_error("no START was accepted between the two DSP resets");
+endtask
+
+// The same for a commit, which ends ABORTED without a flip and leaves no bank active
+task automatic test_dsp_reset_twice_commit();
+  /*verilator no_inline_task*/
+  logic slverr;
+  word_t data;
+  bit bank_select;
+  int accepted;
+  stg_ctl_commit record;
+  accepted = 0;
+  for (int round = 0; round < 12; round++) begin
+    wait_ready(5.0);
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    record = null;
+    last_commit = null;
+    fork
+      begin
+        @(posedge pclk);
+        dsp_wait(round % 2);
+        dsp_reset_pulse(1);
+        for (int count = 0; count < 3 && cdc.commit_req !== 1'b1; count++) dsp_wait(1);
+        dsp_wait(round / 4);
+        dsp_reset_pulse(1);
+      end
+      commit_write(5'b00001, bank_select, slverr);
+    join
+    if (slverr === 1'b0) begin
+      accepted++;
+      record = last_commit;
+      wait_commit_end(20.0);
+      if (model.result != RESULT_ABORTED)
+        bench_error("commit raised between two DSP resets did not end ABORTED");
+      if (record != null && record.flipped) bench_error("commit raised between two DSP resets flipped");
+      read_reg(REG_COMMIT_STATUS, data);
+      if (data[3]) bench_error("a bank is active after two DSP resets");
+    end
+    wait_ready(5.0);
+    commit_done(5'b00001, bank_select);
+  end
+  if (accepted == 0) bench_error("no COMMIT was accepted between the two DSP resets");
+endtask
+
+// APB resets while the DSP flag is raised. Once COMMIT_STATUS.ready is 1, START is served.
+task automatic test_apb_reset_dsp_handshake();
+  /*verilator no_inline_task*/
+  int pulses_before;
+  bit not_served;
+  for (int round = 0; round < 8; round++) begin
+    wait_ready(5.0);
+    dsp_reset_pulse(1);
+    for (int count = 0; count < 100 && cdc.dsp_rst_flag !== 1'b1; count++) dsp_wait(1);
+    if (cdc.dsp_rst_flag !== 1'b1) bench_error("DSP flag not raised after a DSP reset");
+    dsp_wait(round % 4);
+    apb_reset_pulse(1 + round % 2);
+    if (round >= 4) begin
+      pclk_wait(2 + round % 3);
+      apb_reset_pulse(2);
+    end
+    wait_ready(5.0);
+    pulses_before = cmd_pulses[CMD_START];
+    write_reg(REG_CMD, 32'(1 << CMD_START));
+    check_start_outcome(pulses_before, pulses_before, not_served);
+    if (not_served) bench_error("START written with ready at 1 answered as not served");
+  end
+endtask
+
 task automatic run_test(string name);
   /*verilator no_inline_task*/
   case (name)
@@ -890,6 +1030,9 @@ task automatic run_test(string name);
     "seq_abort": test_seq_abort();
     "seq_commit": test_seq_commit();
     "random": test_random();
+    "dsp_reset_twice_start": test_dsp_reset_twice_start();
+    "dsp_reset_twice_commit": test_dsp_reset_twice_commit();
+    "apb_reset_dsp_handshake": test_apb_reset_dsp_handshake();
     default: bench_error({"unknown test ", name});
   endcase
 endtask

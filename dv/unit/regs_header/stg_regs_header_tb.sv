@@ -177,6 +177,7 @@ module stg_regs_header_tb;
     check("STG_CMD_ALL", (1 << CMDS) - 1);
     check_field("STG_CMD_STATUS_BUSY", bit_mask(CMDS - 1, 0));
     check_field("STG_CMD_STATUS_SNAPSHOT_DONE", bit_mask(8, 8));
+    check_field("STG_CMD_STATUS_NOT_SERVED", bit_mask(16 + CMDS - 1, 16));
 
     // SNAPSHOT
     status = '0;
@@ -214,6 +215,7 @@ module stg_regs_header_tb;
     // HISTOGRAM
     check_field("STG_HIST_ADDR_BIN", bit_mask(8, 0));
     check_field("STG_HIST_DATA_COUNT", bit_mask(15, 0));
+    check_field("STG_HIST_DATA_NOT_SERVED", bit_mask(30, 30));
     check_field("STG_HIST_DATA_COMPLETE", bit_mask(31, 31));
 
     // BANK WORDS
