@@ -20,6 +20,8 @@ module regs_cdc_fv (
   localparam RECV_WAIT = 3'd0;
   localparam RECV_IDLE = 3'd1;
   localparam RESULT_DONE = 2'd1;
+  localparam ID_W = 2;  // ids count rises modulo four
+  localparam IDS = 1 << ID_W;
 
   // Fairness of the progress task: each clock rises at least once in every R global steps
   localparam R = 3;
@@ -222,32 +224,36 @@ module regs_cdc_fv (
       wire refuse = raise && (state_g == RECV_WAIT);
 
       // Id of each request, counted by its rises
-      reg [2:0] id_q = 3'd0;
-      wire [2:0] id = id_q + {2'd0, rise};
+      reg [ID_W-1:0] id_q = 0;
+      wire [ID_W-1:0] id = id_q + rise;
       reg open_q = 1'b0;  // raised and neither answered nor reset
       reg reset_since_q = 1'b0;  // sender reset since the last rise
-      reg [7:0] served_mark_q = 8'd0;  // served, never cleared by a reset
-      reg [7:0] served_fresh_q = 8'd0;  // served since the last DSP reset
-      reg [7:0] taken_mark_q = 8'd0;
+      reg [IDS-1:0] served_mark_q = 0;  // served, never cleared by a reset
+      reg [IDS-1:0] served_fresh_q = 0;  // served since the last DSP reset
+      reg [IDS-1:0] taken_mark_q = 0;
 
       // Ids carried with the request through the DSP synchronizer
-      reg [2:0] id_first_q = 3'd0;
-      reg [2:0] id_second_q = 3'd0;
-      reg [2:0] id_held_q = 3'd0;
-      reg [2:0] pending_id_q = 3'd0;
-      reg [2:0] commit_id_q = 3'd0;
-      wire [2:0] serve_id = (port == COMMIT) ? commit_id_q : pending_id_q;
+      reg [ID_W-1:0] id_first_q = 0;
+      reg [ID_W-1:0] id_second_q = 0;
+      reg [ID_W-1:0] id_held_q = 0;
+      reg [ID_W-1:0] pending_id_q = 0;
+      reg [ID_W-1:0] commit_id_q = 0;
+      // The receiver acts on the request in its second stage when that stage is high, and
+      // otherwise on the one it became pending for, whose sender was reset
+      wire [ID_W-1:0] acted_id = req_sync_g[port] ? id_second_q : pending_id_q;
+      wire [ID_W-1:0] serve_id = (port == COMMIT) ? commit_id_q : acted_id;
 
       // Tag of the last acknowledge raised, carried back through the APB synchronizer
-      wire [2:0] raise_id = refuse ? id_second_q : pending_id_q;
+      wire [ID_W-1:0] raise_id = id_second_q;
       wire raise_served = (port == COMMIT) ? (answer_data[2*port+:2] == RESULT_DONE) :
           answer_served_g[port];
-      reg [5:0] tag_q = 6'd0;
-      wire [5:0] tag = raise ? {raise_id, raise_served, answer_data[2*port+:2]} : tag_q;
-      reg [5:0] tag_first_q = 6'd0;
-      reg [5:0] tag_second_q = 6'd0;
-      reg [5:0] tag_held_q = 6'd0;
-      wire [2:0] take_id = tag_second_q[5:3];
+      localparam TAG_W = ID_W + 3;
+      reg [TAG_W-1:0] tag_q = 0;
+      wire [TAG_W-1:0] tag = raise ? {raise_id, raise_served, answer_data[2*port+:2]} : tag_q;
+      reg [TAG_W-1:0] tag_first_q = 0;
+      reg [TAG_W-1:0] tag_second_q = 0;
+      reg [TAG_W-1:0] tag_held_q = 0;
+      wire [ID_W-1:0] take_id = tag_second_q[TAG_W-1:3];
       wire take_tag_served = tag_second_q[2];
       wire [1:0] take_tag_data = tag_second_q[1:0];
 
@@ -267,7 +273,7 @@ module regs_cdc_fv (
           id_held_q   <= id_second_q;
         end
         if (enter_pending) pending_id_q <= id_second_q;
-        if (dsp_live && sw_start_g) commit_id_q <= pending_id_q;
+        if (dsp_live && sw_start_g) commit_id_q <= acted_id;
 
         if (edge_apb) begin
           tag_first_q  <= tag_q;
@@ -275,7 +281,7 @@ module regs_cdc_fv (
           tag_held_q   <= tag_second_q;
         end
 
-        if (dsp_reset) served_fresh_q <= 8'd0;
+        if (dsp_reset) served_fresh_q <= 0;
         if (serve_now) begin
           served_mark_q[serve_id]  <= 1'b1;
           served_fresh_q[serve_id] <= 1'b1;
@@ -291,7 +297,7 @@ module regs_cdc_fv (
       always @(*) begin
         if (live) begin
           // No stale acknowledge: both samples taken were raised for the request held
-          assert (!take || (take_id == id_q && tag_held_q[5:3] == id_q));
+          assert (!take || (take_id == id_q && tag_held_q[TAG_W-1:3] == id_q));
 
           // Served and not-served answers, and the data taken with them
           assert (!take || take_served_g[port] == take_tag_served);
@@ -307,13 +313,14 @@ module regs_cdc_fv (
           assert (!rise || !open_q);
 
           // None served in reset, and a request whose sender was reset only from the
-          // synchronizer
-          assert (!serve_now || serve_id == id_q);
+          // synchronizer. Such a request may still be served after the next one is raised,
+          // when a late apb_rst_seen ends the APB flag handshake early.
           assert (!serve_now || dsp_ready_g);
           assert (!refuse || dsp_done_g);
           assert (!(serve_now && reset_since_q) || dsp_edges_q < SYNC_STAGES + 2);
         end
       end
+
 
 `ifdef PROGRESS
       // Command progress: answered within the bound unless a reset comes

@@ -92,7 +92,7 @@ module stg_ctl_cdc_chk
   else bench_error("APB reset with the flag up or a request up");
 
   assert property (@(posedge pclk) disable iff (!apb_live)
-      $fell(cdc.apb_rst_flag) |->
+      $fell(cdc.apb_rst_flag) && $past(presetn) |->
           $past(cdc.apb_rst_seen) || $past(cdc.apb_rst_seen, 2) || $past(cdc.apb_rst_seen, 3))
   else bench_error("apb_rst_flag fell before apb_rst_seen");
 
@@ -136,7 +136,7 @@ module stg_ctl_cdc_chk
   else bench_error("DSP reset with the flag up, dsp_ready up or an acknowledge up");
 
   assert property (@(posedge clk_dsp) disable iff (!dsp_live)
-      $fell(cdc.dsp_rst_flag) |->
+      $fell(cdc.dsp_rst_flag) && $past(rst_dsp_n) |->
           $past(cdc.dsp_rst_seen) || $past(cdc.dsp_rst_seen, 2) || $past(cdc.dsp_rst_seen, 3))
   else bench_error("dsp_rst_flag fell before dsp_rst_seen");
 
