@@ -440,7 +440,8 @@ No RTL has changed, so nothing below is covered by a test or a proof.
      - The flag is 0 during the reset and is raised only once the seen has been sampled low
        after it. The seen synchronizer resets to 1 so that its reset value is never taken
        for a low.
-     - None (the ``every reset seen`` obligation)
+     - ``regs_cdc_safety`` (PDR): ``a_dsp_reset_seen``, ``a_apb_reset_seen``;
+       ``ctl_*_dsp_reset_twice_*``
    * - HS-2
      - high
      - The sender withdraws a raised request when ready drops, and the receiver serves it
@@ -449,7 +450,8 @@ No RTL has changed, so nothing below is covered by a test or a proof.
      - The sender lowers a request only on its answer or its own reset. The receiver
        decides every request, and refuses one that is high when it first becomes ready
        after a DSP reset. Commands and the histogram readout return a served bit.
-     - None (``no stale acknowledge``, ``no duplicate``)
+     - ``ctl_*_dsp_reset_twice_start``; ``regs_cdc_safety`` (no duplicate taken, no
+       loss); ``regs_cdc_answers`` (no stale acknowledge) is undecided
    * - HS-3
      - high
      - A first draft let the receiver arm on any low after its reset and refuse a high
@@ -460,7 +462,8 @@ No RTL has changed, so nothing below is covered by a test or a proof.
      - The receiver decides only when the DSP side is first ready, which comes after the
        configuration side has answered a flag raised after the reset. By then it has
        sampled ``dsp_ready`` low and every old acknowledge low and changes no request.
-     - None (``not-served answer``)
+     - ``ctl_*_dsp_reset_twice_start``, ``ctl_*_dsp_reset_twice_commit``;
+       ``regs_cdc_answers`` (not-served answer) is undecided
    * - HS-4
      - medium
      - A second draft kept the flag at 1 during the reset and lowered it again when the
@@ -470,7 +473,9 @@ No RTL has changed, so nothing below is covered by a test or a proof.
        then refused.
      - The flag is low during the reset (HS-1), and the configuration side waits for the
        synchronized ``dsp_ready``, so the DSP side is always ready first.
-     - None (cover point for a refusal)
+     - ``ctl_*_dsp_reset_mid``, ``ctl_*_dsp_reset_inflight`` (a commit in flight is
+       refused after the reset and the next one is served); ``c_refuse`` of
+       ``regs_cdc_cover``
    * - HS-5
      - medium
      - The ``apb_rst_seen`` variant opens a one-cycle ready window, because
@@ -479,7 +484,7 @@ No RTL has changed, so nothing below is covered by a test or a proof.
        ``dsp_rst_seen`` also makes the DSP side ready early, as in HS-1.
      - The window cannot be closed with 2-flop synchronizers. A request raised in it is
        kept and refused.
-     - None
+     - ``ctl_*_apb_reset_dsp_handshake``
    * - HS-6
      - medium
      - A command is served in its PENDING cycle. After an APB reset a command held on two
@@ -487,20 +492,22 @@ No RTL has changed, so nothing below is covered by a test or a proof.
        configuration side has forgotten it.
      - None. The specification states the outcome and bounds it to ``SYNC_STAGES`` + 1
        DSP edges after the reset.
-     - None (``none served in reset``)
+     - ``regs_cdc_safety`` (PDR), with the bound of HS-11
    * - HS-7
      - low
      - CMD_STATUS and HIST_DATA have no way to report a request that was accepted but not
        served.
      - CMD_STATUS[20:16] and HIST_DATA[30].
-     - None
+     - ``regs_header``; the control-bench model checks both fields in every ``ctl_*``
+       test
    * - HS-8
      - low
      - ``a_done_served`` is checked by BMC to depth 60 only, and the proof states no
        progress.
      - The specification lists the properties that ``regs_cdc`` must state, to be proved
        by PDR, and the cover points that keep them from holding vacuously.
-     - None
+     - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_progress``,
+       ``regs_cdc_cover`` (see the Formal proofs section of the README)
 
 Open points:
 
@@ -557,8 +564,9 @@ the ids continue those of the draft findings above.
        edge that raises an acknowledge. These registers hold no control state and are
        read only behind an acknowledge, so they need no reset. With this change the model
        found no failure.
-     - None. An ``answer data`` property (the data taken with a served answer is the data
-       raised with that acknowledge), on the synchronizer model of HS-10
+     - ``a_result_kept``, ``a_hist_data_kept``, ``a_snapshot_kept`` and
+       ``a_cmd_served_kept`` of ``stg_commit_ctrl_chk`` in every test that binds it;
+       ``regs_cdc_answers`` (answer data, on the model of HS-10) is undecided
    * - HS-10
      - medium
      - The proof obligations do not ask for a synchronizer delay of three edges.
@@ -570,7 +578,8 @@ the ids continue those of the draft findings above.
        for one more edge, bit by bit, on an edge at which its input has changed. The
        properties are stated on that model, and a cover point reaches a torn sample of a
        multi-bit crossing.
-     - None (``regs_cdc``)
+     - ``dv/formal/stg_sync_2ff_fv.sv``, the synchronizer model of every ``regs_cdc``
+       task; ``c_torn`` of ``regs_cdc_cover``
    * - HS-11
      - low
      - After an APB reset a command can still be served from the synchronizer, which the
@@ -583,7 +592,7 @@ the ids continue those of the draft findings above.
        reset`` property. ``COPY_WAIT`` = 4 still covers a commit copied on the last of
        these edges, because its receiver reads the request low on that edge and the
        commit is cancelled on the next.
-     - None (``none served in reset``, on the model of HS-10)
+     - ``regs_cdc_safety`` (PDR), on the model of HS-10
    * - HS-12
      - low
      - The revision argues that a late seen rise comes from an earlier state that never
@@ -597,7 +606,8 @@ the ids continue those of the draft findings above.
        it, so the proof must reach the case: a cover point for DONE on a seen raised by
        the flag of a state that reached DONE, with the safety properties proved while it
        is reachable.
-     - None (cover point in ``regs_cdc``)
+     - ``c_done_twice`` of ``regs_cdc_cover``, which asks only for DONE after a DSP reset
+       that followed an earlier DONE
    * - HS-13
      - low
      - Two proof obligations fail on the revision as written. In ``active bank``, "sampled
@@ -609,7 +619,8 @@ the ids continue those of the draft findings above.
      - ``active bank`` is stated on the synchronized ``dsp_ready``. The observer marks a
        commit served when it flips, and a command or histogram read when the receiver
        serves it.
-     - None (``regs_cdc``)
+     - ``a_dsp_reset_inactive`` of ``stg_apb_regs_chk``; the observer of ``regs_cdc``
+       marks a commit served at its flip. ``regs_cdc_answers`` (active bank) is undecided
    * - HS-14
      - low
      - The revision does not say what a not-served answer does to the returned values.
@@ -617,7 +628,8 @@ the ids continue those of the draft findings above.
        set CMD_STATUS[8], and a refused histogram read would load HIST_DATA[15:0].
      - A not-served answer ends the request (busy falls, HIST_DATA[31] is set with [30])
        and leaves the snapshot registers, CMD_STATUS[8] and HIST_DATA[15:0] unchanged.
-     - None (a directed test of a refused SNAPSHOT and histogram read)
+     - ``a_refused_snapshot``, ``a_refused_hist`` of ``stg_apb_regs_chk``. No directed
+       test of a refused SNAPSHOT or histogram read was written
    * - HS-15
      - low
      - The cost of +15 flip-flops adds up, but 14 of them are synchronizer flip-flops. The
@@ -628,7 +640,7 @@ the ids continue those of the draft findings above.
      - The cost table counts the synchronizers apart from the other flip-flops. With the
        rule of HS-16 the model found no wrong mark, so the mark could save 18 flip-flops
        and six synchronizers once it has been argued.
-     - None
+     - None. The cost table of the specification is unchanged
    * - HS-16
      - low
      - The revision states that the DSP side is always ready first, so that after a DSP
@@ -647,7 +659,7 @@ the ids continue those of the draft findings above.
        raised in the gap waits and is served. The ``none served in reset`` property then
        allows a refusal in DONE while the side is not ready, and the statement on which
        side is ready first is corrected. The model found no failure with this rule.
-     - None (cover point for ready on the configuration side while the DSP side is not)
+     - ``ctl_*_apb_reset_dsp_handshake``; ``c_apb_ready_first`` of ``regs_cdc_cover``
 
 **HS-9, a DSP reset on the second acknowledge sample.** A SNAPSHOT is written at p2 and
 both sides are ready. The grid is that of the revision, with ``pclk`` edges every 5 ns and
@@ -967,6 +979,11 @@ reset (40 Td + 11 Tp) was checked by hand only.
 The revision can go to RTL with fixes. HS-9, HS-10 and HS-16 change the specification and
 the proof plan and must be settled before the RTL is written. HS-11 to HS-15 are changes of
 wording.
+
+The RTL now implements the revision with these fixes. HS-9, HS-10 and HS-16 were settled in
+the specification first (Clocks and resets, Request handshake, Proof obligations), and the
+wording of HS-11 to HS-14 was taken in. The cost table of HS-15 was not changed. The column
+"covered by" of both tables gives the tests and proofs of the RTL.
 
 Mutant table
 ------------

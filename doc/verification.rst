@@ -181,8 +181,15 @@ tree yet, so no status is given here.
      - ``seq``
      - ``a_state_bound``, ``a_timer``, ``a_request_wait``, ``a_seq_runs``
    * - four-phase handshakes and event crossing with either reset alone
-     - ``cdc_handshake``, ``cdc_done_served``
+     - ``cdc``
      - ``a_req_rise_ready``, ``a_ack_rise_ready``, ``a_ack_once``, ``a_clear_once``
+   * - in-reset flag and request handshakes of the register file and the commit controller
+       under any resets, on a synchronizer that may resolve a bit one edge late
+     - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_progress``,
+       ``regs_cdc_cover``
+     - every reset seen, no loss, no duplicate, none served in reset (proved); no stale
+       acknowledge, served and not-served answers, answer data, active bank and progress
+       (undecided)
 
 The equal latency of the input, trim and FFE stages is not proved; the latency tests sweep
 every mode in simulation.
@@ -272,6 +279,13 @@ Features
      - ``ctl_*_dsp_reset_done``, ``ctl_*_dsp_reset_mid``, ``ctl_*_dsp_reset_inflight``,
        ``ctl_*_apb_reset_done``, ``ctl_*_apb_reset_mid``, ``*32_reset_*``
      - ``stg_ctl_cdc_chk`` (unit bench); ``c_reset_*``
+   * - two DSP resets within a synchronizer delay with START or a commit raised between
+       them (refused, commit ABORTED), APB resets during the DSP flag handshake (START
+       served once ready)
+     - ``ctl_*_dsp_reset_twice_start``, ``ctl_*_dsp_reset_twice_commit``,
+       ``ctl_*_apb_reset_dsp_handshake``
+     - ``stg_ctl_cdc_chk``; the flag and returned-value assertions of
+       ``stg_commit_ctrl_chk`` and ``stg_apb_regs_chk``
    * - interrupts and events across a stopped ``pclk``
      - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``*32_mon_irq_*``
      - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``
@@ -402,6 +416,26 @@ Design review
      - ``c_commit_abort_leaving_fail``, ``c_commit_<kind>_in_fail``
    * - SR-6
      - ``mlse*_ties``, ``mlse*_tie_pairs``
+     - 
+   * - HS-1, HS-3, HS-4
+     - ``ctl_*_dsp_reset_twice_*``, ``ctl_*_dsp_reset_mid``, ``ctl_*_dsp_reset_inflight``,
+       ``regs_cdc_safety``
+     - ``c_refuse``
+   * - HS-2, HS-5, HS-16
+     - ``ctl_*_dsp_reset_twice_start``, ``ctl_*_apb_reset_dsp_handshake``,
+       ``regs_cdc_answers`` (undecided)
+     - ``c_apb_ready_first``
+   * - HS-6, HS-11
+     - ``regs_cdc_safety``
+     - 
+   * - HS-7, HS-14
+     - ``regs_header``, every ``ctl_*`` test (model of CMD_STATUS and HIST_DATA)
+     - 
+   * - HS-8, HS-10, HS-12, HS-13
+     - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_progress``
+     - ``c_torn``, ``c_done_twice``
+   * - HS-9
+     - every test that binds ``stg_commit_ctrl_chk``
      - 
 
 Cover points

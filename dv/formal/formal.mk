@@ -2,7 +2,7 @@
 # Each entry is a proof file and its task, if it has several. Every proof runs in its own
 # folder under $(BUILD)/formal. The target fails on any status but PASS, except a FAIL of a
 # proof that dv/known_failures.list names as formal_<name>.
-FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc cdr_loop decode:lr decode:sr
+FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_cdc:progress regs_cdc:cover cdr_loop decode:lr decode:sr
 
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby

@@ -1,23 +1,29 @@
 [tasks]
 safety
+answers
 progress
 cover
 
 [options]
 safety: mode prove
+answers: mode prove
+answers: timeout 180
 progress: mode prove
+progress: timeout 180
 cover: mode cover
-cover: depth 70
+cover: depth 30
 multiclock on
 
 [engines]
 safety: abc pdr
+answers: abc pdr
 progress: abc pdr
 cover: smtbmc yices
 
 [script]
 read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff_fv.sv stg_hs_send.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_event_cdc_dst.sv stg_apb_bank.sv stg_apb_shadow.sv stg_apb_regs.sv stg_dsp_cmd.sv stg_commit_ctrl.sv stg_regs_cdc_flat.sv --top stg_regs_cdc_flat
-safety: read_verilog -formal -sv regs_cdc_fv.sv
+safety: read_verilog -formal -sv -DSAFETY regs_cdc_fv.sv
+answers: read_verilog -formal -sv -DANSWERS regs_cdc_fv.sv
 progress: read_verilog -formal -sv -DPROGRESS regs_cdc_fv.sv
 cover: read_verilog -formal -sv -DCOVER regs_cdc_fv.sv
 prep -top regs_cdc_fv

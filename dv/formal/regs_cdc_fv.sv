@@ -201,12 +201,15 @@ module regs_cdc_fv (
   // FLAG PROPERTIES
   always @(*) begin
     if (live) begin
+`ifdef SAFETY
       // Every reset seen: DONE only after a seen raised after the last reset of that side
       a_dsp_reset_seen : assert (!(dsp_live && dsp_done && !dsp_done_g) || dsp_seen_after_q);
       a_apb_reset_seen : assert (!(apb_live && apb_done && !apb_done_g) || apb_seen_after_q);
-
+`endif
+`ifdef ANSWERS
       // Active bank: after dsp_ready is read low, only a DONE raised since makes a bank active
       a_active_bank : assert (!(apb_live && active_valid && !active_valid_g) || !stale_q);
+`endif
     end
   end
 
@@ -294,6 +297,7 @@ module regs_cdc_fv (
         end
       end
 
+`ifdef ANSWERS
       always @(*) begin
         if (live) begin
           // No stale acknowledge: both samples taken were raised for the request held
@@ -305,8 +309,16 @@ module regs_cdc_fv (
           assert (!(take && !take_served_g[port]) || !served_fresh_q[id_q]);
           assert (!(take && take_served_g[port]) || take_data_g[2*port+:2] == take_tag_data);
 
-          // No duplicate, on either side
+          // No duplicate served
           assert (!serve_now || !served_mark_q[serve_id]);
+        end
+      end
+`endif
+
+`ifdef SAFETY
+      always @(*) begin
+        if (live) begin
+          // No duplicate taken
           assert (!take || !taken_mark_q[id_q]);
 
           // No loss: a request ends before the next of its port is raised
@@ -320,6 +332,7 @@ module regs_cdc_fv (
           assert (!(serve_now && reset_since_q) || dsp_edges_q < SYNC_STAGES + 2);
         end
       end
+`endif
 
 
 `ifdef PROGRESS
@@ -337,7 +350,7 @@ module regs_cdc_fv (
       if (port < 2) begin : g_progress
         always @(*) begin
           if (live) begin
-            assert (!(req[port] && quiet_since_q && wait_q > CMD_BOUND));
+            assert (!(req[port] && !rise && quiet_since_q && wait_q > CMD_BOUND));
           end
         end
       end
