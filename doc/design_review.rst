@@ -1023,10 +1023,6 @@ tree and the CPU seconds of its bench build at ``-O0`` and its tests.
      - ``stg_commit_ctrl``
      - killed by ``ctl_lr_reg_access``
      - 58
-   * - M06
-     - ``stg_commit_ctrl``
-     - killed by ``ctl_lr_pslverr``
-     - 59
    * - M07
      - ``stg_commit_ctrl``
      - killed by ``ctl_lr_pslverr``
@@ -1168,7 +1164,8 @@ tree and the CPU seconds of its bench build at ``-O0`` and its tests.
      - killed by ``sr32_seq_los_sr``
      - 294
 
-M29 left the table because its line went with the MLSE split. We waive one row
+M29 left the table because its line went with the MLSE split, and M06 because the commit
+result it mutated is no longer reset (HS-9). We waive one row
 (``dv/mutants/waived.list``), which the runner reports without running it:
 
 * M27: the reset value of ``previous_valid_1`` meets only ``valid[1]``, which is also

@@ -261,7 +261,7 @@ module regs_cdc_fv (
       wire [1:0] take_tag_data = tag_second_q[1:0];
 
       always @($global_clock) begin
-        id_q <= id;
+        id_q  <= id;
         tag_q <= tag;
 
         if (rise) open_q <= 1'b1;
