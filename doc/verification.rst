@@ -187,9 +187,9 @@ tree yet, so no status is given here.
        under any resets, on a synchronizer that may resolve a bit one edge late
      - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_progress``,
        ``regs_cdc_cover``
-     - every reset seen, no loss, no duplicate, none served in reset (proved); no stale
-       acknowledge, served and not-served answers, answer data, active bank and progress
-       (undecided)
+     - every reset seen, no loss, no duplicate taken, none served in reset (proved); no
+       stale acknowledge, served and not-served answers, answer data, no duplicate served,
+       active bank and progress (undecided)
 
 The equal latency of the input, trim and FFE stages is not proved; the latency tests sweep
 every mode in simulation.

@@ -213,6 +213,16 @@ module regs_cdc_fv (
     end
   end
 
+`ifdef PROGRESS
+  // Global steps since the last reset of either side, saturating
+  reg [8:0] quiet_q = 9'd0;
+
+  always @($global_clock) begin
+    if (apb_reset || dsp_reset) quiet_q <= 9'd0;
+    else if (quiet_q != 9'h1ff) quiet_q <= quiet_q + 9'd1;
+  end
+`endif
+
   // PORTS
   genvar port;
   generate
@@ -338,12 +348,15 @@ module regs_cdc_fv (
 `ifdef PROGRESS
       // Command progress: answered within the bound unless a reset comes
       reg [7:0] wait_q = 8'd0;
-      reg quiet_since_q = 1'b0;  // no reset of either side since the rise
+      // Raised after both sides had recovered from the last reset, and no reset since. A
+      // request raised before the configuration side knows of a DSP reset waits for the
+      // recovery, whose bound is the longer one of the ready check below.
+      reg quiet_since_q = 1'b0;
 
       always @($global_clock) begin
         if (rise) wait_q <= 8'd0;
         else if (wait_q != 8'hff) wait_q <= wait_q + 8'd1;
-        if (rise) quiet_since_q <= 1'b1;
+        if (rise) quiet_since_q <= (quiet_q > READY_BOUND);
         else if (apb_reset || dsp_reset) quiet_since_q <= 1'b0;
       end
 
@@ -372,20 +385,18 @@ module regs_cdc_fv (
   // FAIRNESS AND RECOVERY
   reg [1:0] apb_idle_q = 2'd0;
   reg [1:0] dsp_idle_q = 2'd0;
-  reg [8:0] quiet_q = 9'd0;
 
   always @($global_clock) begin
     apb_idle_q <= edge_apb ? 2'd0 : apb_idle_q + 2'd1;
     dsp_idle_q <= edge_dsp ? 2'd0 : dsp_idle_q + 2'd1;
-    if (apb_reset || dsp_reset) quiet_q <= 9'd0;
-    else if (quiet_q != 9'h1ff) quiet_q <= quiet_q + 9'd1;
   end
 
   always @(*) begin
     assume (apb_idle_q < R);
     assume (dsp_idle_q < R);
     if (live) begin
-      a_ready_progress : assert (quiet_q <= READY_BOUND || (apb_ready && dsp_ready));
+      a_ready_progress :
+      assert (quiet_q <= READY_BOUND || apb_reset || dsp_reset || (apb_ready && dsp_ready));
     end
   end
 `endif
