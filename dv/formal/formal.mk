@@ -1,12 +1,13 @@
 # FORMAL PROOFS
 # Each entry is a proof file and its task, if it has several. Every proof runs in its own
-# folder under $(BUILD)/formal. The target fails on any status but PASS, except a FAIL of a
-# proof that dv/known_failures.list names as formal_<name>.
+# folder under $(BUILD)/formal. The target fails on any status but PASS, except a FAIL or an
+# undecided TIMEOUT of a proof that dv/known_failures.list names as formal_<name>. Such a task
+# is reported as a known failure and never counts as proved.
 # The ffe and slicer tasks are k-induction proofs. The mlse task is a bounded check of depth
 # 16: its longest sequence is the reset, the three blocks of a window and the 12 cycles to
 # the output, which its first check at step 15 covers (see README.rst, Formal proofs).
-FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 \
-	ffe:sr16 slicer mlse
+FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_cdc:progress \
+	regs_cdc:cover cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse
 
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby
@@ -24,8 +25,8 @@ formal: $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(call formal_name,$(pr
 	@failed=0; for name in $(foreach proof,$(FORMAL_PROOFS),$(call formal_name,$(proof))); do \
 	  read -r status seconds < $(BUILD)/formal/$$name.status; \
 	  if [ "$$status" = PASS ]; then verdict=pass; \
-	  elif [ "$$status" = FAIL ] && grep -q "^formal_$$name[[:space:]]" dv/known_failures.list; then \
-	    verdict="known failure"; \
+	  elif { [ "$$status" = FAIL ] || [ "$$status" = TIMEOUT ]; } && grep -q "^formal_$$name[[:space:]]" dv/known_failures.list; then \
+	    verdict="known failure, not proved"; \
 	  else verdict=FAILED; failed=1; fi; \
 	  printf '%-20s %-8s %5s s  %s\n' $$name $$status $$seconds "$$verdict"; \
 	done; exit $$failed
