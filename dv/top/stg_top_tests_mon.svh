@@ -11,6 +11,7 @@ int mon_drop_phase = 0;
 localparam int HIST_ZERO_BIN = 8 * 32 + 16;  // y_0 = y_1 = 0
 localparam int SNAP_SYNC_BIT = 24;
 localparam int HIST_DONE_BIT = 31;
+localparam int CMD_NOT_SERVED_LSB = 16;
 localparam int HIST_CLEAR_WAIT = 600;  // DSP cycles, longer than the 512-cycle clear
 localparam int DRAIN_WAIT = 64;  // DSP cycles for the pipeline to empty of valid blocks
 
@@ -60,6 +61,7 @@ task automatic command(int which);
     polls++;
   end while (status[which] && polls < 200);
   expect_that(!status[which], $sformatf("CMD %0d completes", which));
+  expect_that(!status[CMD_NOT_SERVED_LSB+which], $sformatf("CMD %0d served", which));
 endtask
 
 // Snapshot of the monitor fields, with the model blocks around it
@@ -775,7 +777,7 @@ task automatic test_mon_reset(variant_e variant);
   write_coef(0, taps.coefficients, taps.feedback, taps.levels);
   write_shape(0, taps.taps, taps.main);
   if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
-  ctrl_write(CTRL_MON, mon_word(2, 1'b1, 1'b0, 6));
+  ctrl_write(CTRL_MON, mon_word(2, 1'b0, 1'b0, 6));
   ctrl_write(CTRL_CDR, cdr_word(1'b1, taps.pi_code));
 
   // DSP resets alone while the histogram, the checker and the SNR meter count
@@ -796,13 +798,20 @@ task automatic test_mon_reset(variant_e variant);
   expect_that(status.prbs_errors == 0 && !status.prbs_sync && status.snr_signal == 0,
               $sformatf("monitors back in reset: %s", status_text(status)));
 
-  // Recommit, then the monitors count from zero
+  // Recommit with the checker off and arm it once the manual walk has settled. Armed by the
+  // recommit, it can acquire during the walk and count the bits decoded wrong on the way.
   commit(groups(1, 1, VARIANT == VARIANT_LR, 0, 1), 0, result);
   expect_that(result == RESULT_DONE, "recommit after the DSP resets");
   settle_manual(taps.pi_code);
   sink = new(tx);
   sink.report_errors = 1'b0;
   run_blocks(200);
+  check_snapshot("before the checker is armed", status);
+  expect_that(status.prbs_errors == 0 && !status.prbs_sync, $sformatf(
+              "the disabled checker holds the counters at zero: %s", status_text(status)));
+
+  // The monitors count from zero
+  commit_ctrl_word(CTRL_MON, mon_word(2, 1'b1, 1'b0, 6));
   hist_start();
   inject_block(block_start(4), 4, 2, 11);
   wait_injected();
