@@ -628,8 +628,9 @@ the ids continue those of the draft findings above.
        set CMD_STATUS[8], and a refused histogram read would load HIST_DATA[15:0].
      - A not-served answer ends the request (busy falls, HIST_DATA[31] is set with [30])
        and leaves the snapshot registers, CMD_STATUS[8] and HIST_DATA[15:0] unchanged.
-     - ``a_refused_snapshot``, ``a_refused_hist`` of ``stg_apb_regs_chk``. No directed
-       test of a refused SNAPSHOT or histogram read was written
+     - ``a_refused_snapshot``, ``a_refused_hist`` of ``stg_apb_regs_chk``;
+       ``ctl_*_snapshot_dsp_reset``, ``ctl_*_hist_dsp_reset``, which fail on
+       ``a_snapshot_kept`` and ``a_hist_data_kept`` (README, Known issues)
    * - HS-15
      - low
      - The cost of +15 flip-flops adds up, but 14 of them are synchronizer flip-flops. The

@@ -67,6 +67,18 @@ Benches
      - 16, 32, 160
      - ``top``, ``ser``
 
+The control benches check every register read against a model of the configuration side
+(``stg_ctl_model`` in ``dv/unit/ctl/stg_ctl_tb_pkg.sv``). For the commands and the histogram
+read it follows the crossing levels: an answer is taken on the ``pclk`` edge at which the
+request falls while ``presetn`` is high, with the served bit and data of the last
+acknowledge. From that it predicts CMD_STATUS[8], CMD_STATUS[20:16], HIST_DATA and the
+snapshot registers exactly. On the DSP side it requires a not-served answer for exactly
+the request that is high on the first edge with ``dsp_ready`` high after a DSP reset, a
+served snapshot that is the status of one edge between the write and the acknowledge, a
+served histogram count of the requested bin, and at most one command pulse or RAM read per
+request. The busy bits are checked only against the commands in flight. A request that an
+APB reset lowered is not followed further.
+
 Targets
 -------
 
@@ -303,6 +315,13 @@ Features
        ``ctl_*_apb_reset_dsp_handshake``
      - ``stg_ctl_cdc_chk``; the flag and returned-value assertions of
        ``stg_commit_ctrl_chk`` and ``stg_apb_regs_chk``
+   * - SNAPSHOT and histogram read across a DSP reset: the reset falls while the request
+       crosses, while the acknowledge is high, after the answer is taken and after the
+       handshake has ended; a request written while the reset is held and just after its
+       release; the first request after each recovery
+     - ``ctl_*_snapshot_dsp_reset``, ``ctl_*_hist_dsp_reset``
+     - the answers of the control-bench model; ``a_snapshot_kept``, ``a_hist_data_kept``,
+       ``a_refused_snapshot``, ``a_refused_hist``
    * - interrupts and events across a stopped ``pclk``
      - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``*32_mon_irq_*``
      - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``
@@ -447,7 +466,8 @@ Design review
      - ``regs_cdc_safety``
      - 
    * - HS-7, HS-14
-     - ``regs_header``, every ``ctl_*`` test (model of CMD_STATUS and HIST_DATA)
+     - ``regs_header``, ``ctl_*_snapshot_dsp_reset``, ``ctl_*_hist_dsp_reset``, every
+       ``ctl_*`` test (model of CMD_STATUS, HIST_DATA and the snapshot registers)
      - 
    * - HS-8, HS-10, HS-12, HS-13
      - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_progress``

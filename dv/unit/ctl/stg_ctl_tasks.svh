@@ -125,22 +125,18 @@ task automatic write_reg_strobe(input logic [ADDR_W-1:0] addr, input word_t data
             cmd_accepted[command]++;
             cmd_accept_pclk[command] = pclk_edges;
             model.cmd_busy_possible[command] = 1'b1;
+            model.port_accept(command, status_count);
           end
-        end
-        if (counted[CMD_SNAPSHOT]) begin
-          model.snap_state = 2;
-          model.snap_done_possible = 1;
         end
       end
     end
     REG_KIND_HIST_ADDR: begin
       check_outcome(blocked, slverr, "HIST_ADDR write");
       if (slverr === 1'b0) begin
-        model.hist_previous = model.hist_addr;
         model.hist_addr = 9'(apply_strobe(32'(model.hist_addr), data, strobe));
-        model.hist_started = 1;
+        model.port_accept(HIST_PORT, status_count);
         hist_busy_possible = 1;
-        hist_accept_pclk = pclk_edges;
+        hist_accept_pclk   = pclk_edges;
       end
     end
     REG_KIND_IRQ_STATUS: begin

@@ -150,6 +150,8 @@ module stg_ctl_tb;
   logic [UPD_SEL_W-1:0] smp_upd_sel;
   coef_t smp_upd_value;
   logic smp_seq_req;
+  logic [HS_PORTS-1:0] smp_port_req;
+  logic [HS_PORTS-1:0] smp_port_ack;
   logic [DSP_EVENTS-1:0] smp_event;
   logic [DSP_EVENTS-1:0] prev_level;
   logic [DSP_EVENTS-1:0] prev_clear_ack;
@@ -167,6 +169,8 @@ module stg_ctl_tb;
     smp_upd_sel = upd.sel;
     smp_upd_value = upd.value;
     smp_seq_req = seq.seq_req;
+    smp_port_req = {cdc.hist_req, cdc.cmd_req};
+    smp_port_ack = {cdc.hist_ack, cdc.cmd_ack};
     smp_event = event_pulse;
     status_count++;
     if (rst_dsp_n !== 1'b1) epoch_count = '0;
@@ -236,6 +240,11 @@ module stg_ctl_tb;
         hist_due_addr.push_back(hist_rd_addr);
       end
 
+      // Command and histogram answers
+      model.port_dsp(smp_rst, cdc.dsp_ready, {cdc.hist_req, cdc.cmd_req}, {cdc.hist_ack, cdc.cmd_ack
+                     }, {cdc.hist_served, cdc.cmd_served}, cdc.status, cdc.hist_data, cmd_pulse,
+                     hist_rd_req, status_count);
+
       // Sequencer bookkeeping of the model
       if (seq.sw_grant !== 1'b1) model.seq_grant_since = -1;
       else if (model.seq_grant_since < 0) model.seq_grant_since = model.cycle;
@@ -268,9 +277,14 @@ module stg_ctl_tb;
       upd.value = '0;
     end
 
-    // Histogram answers
+    // Histogram answers. The histogram unit is reset with the DSP side, so a DSP reset drops
+    // the reads in flight.
     hist_rd_valid = 1'b0;
     hist_rd_data  = 16'hdead;
+    if (!smp_rst) begin
+      hist_due.delete();
+      hist_due_addr.delete();
+    end
     while (hist_due.size() > 0 && hist_due[0] <= dsp_edges) begin
       if (hist_due[0] == dsp_edges) begin
         hist_rd_valid = 1'b1;
@@ -291,6 +305,11 @@ module stg_ctl_tb;
       access_times.push_back($realtime);
       if (apb.pwrite === 1'b1 && apb.presetn === 1'b1) write_edges.push_back(pclk_edges);
     end
+  end
+
+  // Requests and answers of the configuration side, after the edge
+  always @(negedge pclk) begin
+    if (model != null) model.port_pclk({cdc.hist_req, cdc.cmd_req});
   end
 
   logic prev_irq;

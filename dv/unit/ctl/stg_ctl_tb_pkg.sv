@@ -14,6 +14,13 @@ package stg_ctl_tb_pkg;
   // APB reset or abort to the last edge at which a commit may still flip, in DSP cycles
   localparam int unsigned CANCEL_GRACE = 6;
 
+  // Ports of the command and histogram handshakes: the commands, then the histogram read
+  localparam int unsigned HS_PORTS = CMDS + 1;
+  localparam int unsigned HIST_PORT = CMDS;
+
+  // DSP edges after an APB reset within which a forgotten request may still be served
+  localparam int unsigned FORGOTTEN_DSP_MAX = SYNC_STAGES + 4;
+
   // Pclk and DSP edges after the later reset release by which the block must be ready
   localparam int unsigned READY_PCLK_MAX = 16;
   localparam int unsigned READY_DSP_MAX = 16;
@@ -304,18 +311,39 @@ package stg_ctl_tb_pkg;
     stg_ctl_commit unresolved;  // ended before its result was read
     bit reset_after_unresolved;  // a DSP reset came after that end
     logic [8:0] hist_addr;
-    logic [8:0] hist_previous;
-    bit hist_started;  // a read was accepted since the APB reset
     logic [15:0] hist_salt;
     logic [DSP_EVENTS-1:0] pulse_since_apb;
     logic [DSP_EVENTS-1:0] pulse_since_dsp;
     bit commit_event_possible;
     logic [CMDS-1:0] cmd_busy_possible;
-    logic [CMDS-1:0] cmd_refuse_possible;  // in flight across a DSP reset since its start
-    bit hist_refuse_possible;
-    bit snap_done_possible;
-    int snap_state;  // 0 registers at reset, 1 pattern of snap_count, 2 snapshot in flight
+    int snap_state;  // 0 registers at reset, 1 pattern of snap_count
     logic [31:0] snap_count;
+
+    // Command and histogram answers, configuration side
+    bit port_busy[HS_PORTS];  // accepted, answer not yet taken
+    bit port_forgotten[HS_PORTS];  // lowered by an APB reset before its answer
+    logic [CMDS-1:0] not_served;  // CMD_STATUS[20:16]
+    bit snap_done;  // CMD_STATUS[8]
+    word_t hist_data;  // HIST_DATA
+    bit prev_port_req[HS_PORTS];
+    int served_count[HS_PORTS];
+    int refused_count[HS_PORTS];
+    bit last_served[HS_PORTS];  // outcome of the last answer taken
+
+    // Command and histogram answers, DSP side
+    bit deciding;  // the receivers wait for the first DONE edge after a DSP reset
+    bit refuse_due[HS_PORTS];  // request high on that edge
+    bit refuse_unsure;  // an APB reset came just before that edge
+    bit answered[HS_PORTS];  // an acknowledge rose for the request held
+    bit answered_before_reset[HS_PORTS];  // and a DSP reset followed it
+    bit answer_served[HS_PORTS];
+    status_t answer_status;
+    logic [15:0] answer_hist;
+    logic [31:0] request_count[HS_PORTS];  // status count at the acceptance
+    int port_actions[HS_PORTS];  // command pulses or RAM reads since then, up to a DSP reset
+    bit prev_port_ack[HS_PORTS];
+    bit prev_dsp_ready;
+    longint apb_reset_dsp;  // DSP edges at the last APB reset
 
     // Commit bookkeeping
     stg_ctl_commit commits[$];
@@ -372,6 +400,24 @@ package stg_ctl_tb_pkg;
       dsp_reset_start_pclk = 0;
       dsp_reset_seen_once = 0;
       apb_release_dsp = 0;
+      apb_reset_dsp = -FORGOTTEN_DSP_MAX;
+      deciding = 0;
+      refuse_unsure = 0;
+      prev_dsp_ready = 0;
+      for (int port = 0; port < HS_PORTS; port++) begin
+        refuse_due[port] = 0;
+        answered[port] = 0;
+        answered_before_reset[port] = 0;
+        answer_served[port] = 0;
+        request_count[port] = '0;
+        port_actions[port] = 0;
+        prev_port_ack[port] = 0;
+        prev_port_req[port] = 0;
+        port_busy[port] = 0;
+        served_count[port] = 0;
+        refused_count[port] = 0;
+        last_served[port] = 0;
+      end
       apb_running = 0;
       dsp_running = 0;
       started = 0;
@@ -416,16 +462,18 @@ package stg_ctl_tb_pkg;
       result_known = 1;
       unresolved = null;
       hist_addr = '0;
-      hist_previous = '0;
-      hist_started = 0;
       pulse_since_apb = pulse_since_dsp;
       commit_event_possible = 0;
       cmd_busy_possible = '0;
-      cmd_refuse_possible = '0;
-      hist_refuse_possible = 0;
-      snap_done_possible = 0;
       snap_state = 0;
       snap_count = '0;
+      not_served = '0;
+      snap_done = 0;
+      hist_data = '0;
+      for (int port = 0; port < HS_PORTS; port++) begin
+        port_forgotten[port] = port_busy[port];
+        port_busy[port] = 0;
+      end
     endfunction
 
     function void reset_dsp_state();
@@ -450,6 +498,7 @@ package stg_ctl_tb_pkg;
           commits[index].cancel_deadline = $realtime + CANCEL_GRACE * DSP_PERIOD;
         end
       end
+      apb_reset_dsp = dsp_edges;
       reset_apb_state();
     endfunction
 
@@ -466,8 +515,6 @@ package stg_ctl_tb_pkg;
       end
       if (active_valid) active_clear_pending = 1;
       if (unresolved != null) reset_after_unresolved = 1;
-      cmd_refuse_possible |= cmd_busy_possible;
-      if (hist_started) hist_refuse_possible = 1;
       dsp_reset_start_pclk = pclk_edges;
       dsp_reset_seen_once  = 1;
     endfunction
@@ -483,6 +530,165 @@ package stg_ctl_tb_pkg;
             commits[index].cancel_deadline = $realtime + DSP_PERIOD;
           end
         end
+      end
+    endfunction
+
+    // COMMAND AND HISTOGRAM ANSWERS
+    function string port_name(int port);
+      return (port == HIST_PORT) ? "histogram read" : $sformatf("command %0d", port);
+    endfunction
+
+    // Effect of an accepted CMD or HIST_ADDR write on its access edge
+    function void port_accept(int port, logic [31:0] count);
+      port_busy[port] = 1;
+      port_forgotten[port] = 0;
+      answered[port] = 0;
+      answered_before_reset[port] = 0;
+      port_actions[port] = 0;
+      request_count[port] = count;
+      if (port == HIST_PORT) hist_data[31:30] = 2'b00;
+      else not_served[port] = 1'b0;
+      if (port == CMD_SNAPSHOT) snap_done = 0;
+    endfunction
+
+    // Configuration side after a pclk edge: a request that falls while presetn is high has
+    // taken the answer of the last acknowledge
+    function void port_pclk(logic [HS_PORTS-1:0] request);
+      for (int port = 0; port < HS_PORTS; port++) begin
+        if (request[port] && !prev_port_req[port] && !port_busy[port])
+          error($sformatf("%s raised with no write accepted", port_name(port)));
+        if (!request[port] && prev_port_req[port] && apb_running) begin
+          if (!port_busy[port]) error($sformatf("%s fell with none accepted", port_name(port)));
+          else if (!answered[port])
+            error($sformatf("%s fell before an acknowledge", port_name(port)));
+          else port_take(port);
+        end
+        prev_port_req[port] = request[port];
+      end
+    endfunction
+
+    function void port_take(int port);
+      port_busy[port]   = 0;
+      last_served[port] = answer_served[port];
+      if (answer_served[port]) begin
+        served_count[port]++;
+        if (port == HIST_PORT) hist_data = {2'b10, 14'd0, answer_hist};
+        if (port == CMD_SNAPSHOT) begin
+          snap_done  = 1;
+          snap_state = 1;
+          snap_count = answer_status.prbs_errors;
+        end
+      end else begin
+        refused_count[port]++;
+        if (port == HIST_PORT) hist_data[31:30] = 2'b11;
+        else not_served[port] = 1'b1;
+      end
+    endfunction
+
+    // DSP side after a DSP edge. A receiver refuses exactly the request that is high on the
+    // first DONE edge after a DSP reset and serves every other one once.
+    function void port_dsp(bit rst_sampled, bit dsp_ready, logic [HS_PORTS-1:0] request,
+                           logic [HS_PORTS-1:0] ack, logic [HS_PORTS-1:0] served, status_t status,
+                           logic [15:0] hist, logic [CMDS-1:0] pulses, bit ram_read,
+                           logic [31:0] count);
+      bit recent_apb_reset;
+      logic [31:0] captured;
+      if (!rst_sampled) begin
+        deciding = 1;
+        prev_dsp_ready = 0;
+        for (int port = 0; port < HS_PORTS; port++) begin
+          if (answered[port]) answered_before_reset[port] = 1;
+          port_actions[port]  = 0;
+          prev_port_ack[port] = 0;
+        end
+        return;
+      end
+      recent_apb_reset = (dsp_edges - apb_reset_dsp <= longint'(FORGOTTEN_DSP_MAX));
+
+      // First DONE edge
+      if (dsp_ready && !prev_dsp_ready && deciding) begin
+        deciding = 0;
+        refuse_unsure = recent_apb_reset;
+        for (int port = 0; port < HS_PORTS; port++) refuse_due[port] = request[port];
+      end
+      prev_dsp_ready = dsp_ready;
+
+      // Command pulses and RAM reads: at most one per request, none for a forgotten one
+      // after its synchronizer has emptied
+      for (int port = 0; port < HS_PORTS; port++) begin
+        if ((port == HIST_PORT) ? ram_read : (port != CMD_SNAPSHOT && pulses[port])) begin
+          if (port_busy[port] || (port_forgotten[port] && recent_apb_reset)) begin
+            port_actions[port]++;
+            if (port_actions[port] > 1)
+              error($sformatf("%s served %0d times", port_name(port), port_actions[port]));
+          end else begin
+            error($sformatf("%s served with no request", port_name(port)));
+          end
+        end
+      end
+
+      // Acknowledges
+      for (int port = 0; port < HS_PORTS; port++) begin
+        if (ack[port] && !prev_port_ack[port]) begin
+          if (port_forgotten[port] && !port_busy[port]) begin
+            refuse_due[port] = 0;
+          end else if (!port_busy[port]) begin
+            error($sformatf("%s acknowledged with no request", port_name(port)));
+          end else begin
+            if (answered[port] && !answered_before_reset[port])
+              error($sformatf("%s acknowledged twice", port_name(port)));
+            if (!refuse_unsure && served[port] && refuse_due[port])
+              error($sformatf(
+                    "%s high on the first DONE edge after a DSP reset answered as served",
+                    port_name(
+                        port
+                    )
+                    ));
+            if (!refuse_unsure && !served[port] && !refuse_due[port])
+              error($sformatf(
+                    "%s answered as not served with no DSP reset before it", port_name(port)));
+            if (served[port] && port == CMD_SNAPSHOT) begin
+              captured = status.prbs_errors;
+              if (status !== status_pattern(captured))
+                error($sformatf("snapshot returned is no status of one edge (count %0d)", captured
+                      ));
+              else if (captured < request_count[port] || captured > count)
+                error($sformatf(
+                      "snapshot of count %0d outside the request window %0d to %0d",
+                      captured,
+                      request_count[port],
+                      count
+                      ));
+            end
+            if (served[port] && port == HIST_PORT && hist !== hist_pattern(hist_addr, hist_salt))
+              error($sformatf(
+                    "histogram read served with 0x%04h for bin %0d, expected 0x%04h",
+                    hist,
+                    hist_addr,
+                    hist_pattern(
+                        hist_addr, hist_salt
+                    )
+                    ));
+            if (port != CMD_SNAPSHOT && served[port] && port_actions[port] != 1)
+              error($sformatf(
+                    "%s answered as served after %0d actions since the last DSP reset",
+                    port_name(
+                        port
+                    ),
+                    port_actions[port]
+                    ));
+            if (port != CMD_SNAPSHOT && !served[port] && port_actions[port] != 0)
+              error($sformatf(
+                    "%s answered as not served but served after the DSP reset", port_name(port)));
+            answered[port] = 1;
+            answered_before_reset[port] = 0;
+            answer_served[port] = served[port];
+            if (port == CMD_SNAPSHOT) answer_status = status;
+            if (port == HIST_PORT) answer_hist = hist;
+            refuse_due[port] = 0;
+          end
+        end
+        prev_port_ack[port] = ack[port];
       end
     endfunction
 
@@ -826,36 +1032,19 @@ package stg_ctl_tb_pkg;
         if ((data[CMDS-1:0] & ~cmd_busy_possible) != 0)
           error($sformatf("CMD_STATUS busy 0x%02h with no command in flight", data[CMDS-1:0]));
         cmd_busy_possible &= data[CMDS-1:0];
-        if (data[8] && !snap_done_possible) error("CMD_STATUS shows a snapshot that never ran");
-        if ((data[16+:CMDS] & ~cmd_refuse_possible) != 0)
-          error($sformatf("CMD_STATUS not served 0x%02h with no DSP reset in flight",
-                          data[16+:CMDS]));
-      end else if (addr == REG_HIST_DATA) begin
-        if (!hist_started) begin
-          if (data != 0) error($sformatf("HIST_DATA 0x%08h before any read", data));
-        end else if (data[30] && !hist_refuse_possible) begin
-          error("HIST_DATA read not served with no DSP reset in flight");
-        end else if (data[31] && !data[30] && data[15:0] != hist_pattern(
-                hist_addr, hist_salt
-            ) && data[15:0] != hist_pattern(
-                hist_previous, hist_salt
-            )) begin
+        if (data[8] !== snap_done)
+          error($sformatf("CMD_STATUS[8] %b, expected %b", data[8], snap_done));
+        if (data[16+:CMDS] !== not_served)
           error($sformatf(
-                "HIST_DATA count 0x%04h, expected 0x%04h for bin %0d",
-                data[15:0],
-                hist_pattern(
-                    hist_addr, hist_salt
-                ),
-                hist_addr
-                ));
-        end
+                "CMD_STATUS not served 0x%02h, expected 0x%02h", data[16+:CMDS], not_served));
+      end else if (addr == REG_HIST_DATA) begin
+        if (data !== hist_data)
+          error($sformatf("HIST_DATA 0x%08h, expected 0x%08h", data, hist_data));
       end else if (is_snap_addr(addr)) begin
-        if (snap_state != 2) begin
-          expected = (snap_state == 0) ? '0 : snap_word(status_pattern(snap_count), addr);
-          if (data != expected)
-            error($sformatf(
-                  "snapshot register 0x%03h reads 0x%08h, expected 0x%08h", addr, data, expected));
-        end
+        expected = (snap_state == 0) ? '0 : snap_word(status_pattern(snap_count), addr);
+        if (data != expected)
+          error($sformatf(
+                "snapshot register 0x%03h reads 0x%08h, expected 0x%08h", addr, data, expected));
       end
     endfunction
 

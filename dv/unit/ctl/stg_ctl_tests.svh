@@ -346,7 +346,8 @@ task automatic test_dsp_reset(bit mid_commit);
           if (data[0] !== 1'b1 || data[3] !== 1'b0 || data[5] !== 1'b0)
             bench_error($sformatf(
                         "first cycle after a DSP reset: COMMIT_STATUS 0x%08h, expected busy, no active bank and not ready",
-                        data));
+                        data
+                        ));
         end else begin
           expect_status(data, 1'b0, RESULT_DONE, 1'b0, 1'b0, "first cycle after a DSP reset");
         end
@@ -595,8 +596,8 @@ task automatic test_snapshot();
     if (count < first || count > last)
       bench_error($sformatf(
                   "snapshot of count %0d outside the window %0d to %0d", count, first, last));
-    model.snap_state = 1;
-    model.snap_count = count;
+    if (model.snap_state != 1 || count !== model.snap_count)
+      bench_error($sformatf("snapshot of count %0d, the model took %0d", count, model.snap_count));
     dsp_wait(40);
     read_snapshot(again);
     if (again !== count) bench_error("snapshot registers changed without a snapshot");
@@ -820,8 +821,7 @@ task automatic test_random();
     if (trace) $display("[%0t] random step %0d choice %0d", $realtime, step, choice);
     if (choice < 22) begin
       addr = ($urandom_range(3) == 0) ? ADDR_W'($urandom) : ADDR_W'(4 * $urandom_range(160));
-      if (is_snap_addr({addr[ADDR_W-1:2], 2'b00}) && model.snap_state == 2) read_reg(REG_ID, data);
-      else read_reg(addr, data);
+      read_reg(addr, data);
     end else if (choice < 42) begin
       addr = ($urandom_range(2) == 0) ? ctrl_addr($urandom_range(CTRL_WORDS - 1)) :
           bank_addr($urandom_range(1), $urandom_range(BANK_WORDS - 1));
@@ -856,13 +856,14 @@ task automatic test_random();
       pulse_event($urandom_range(DSP_EVENTS - 1));
     end else if (choice < 96) begin
       read_reg(REG_COMMIT_STATUS, data);
-    end else if (model.snap_state != 2 && model.ready_sure()) begin
+    end else if (model.ready_sure()) begin
       write_reg_strobe(REG_CMD, 32'(1 << CMD_SNAPSHOT), 4'hf, slverr);
       if (slverr === 1'b0) begin
         wait_cmd_idle(CMD_SNAPSHOT);
         read_snapshot(count);
-        model.snap_state = 1;
-        model.snap_count = count;
+        if (count !== model.snap_count)
+          bench_error($sformatf("snapshot of count %0d, the model took %0d", count, model.snap_count
+                      ));
       end
     end
   end
@@ -904,10 +905,10 @@ endtask
 task automatic test_dsp_reset_twice_start();
   /*verilator no_inline_task*/
   logic slverr;
-  int pulses_before;
-  int pulses_at_reset;
-  int accepted;
-  bit not_served;
+  int   pulses_before;
+  int   pulses_at_reset;
+  int   accepted;
+  bit   not_served;
   accepted = 0;
   for (int round = 0; round < 12; round++) begin
     wait_ready(5.0);
@@ -970,7 +971,8 @@ task automatic test_dsp_reset_twice_commit();
       wait_commit_end(20.0);
       if (model.result != RESULT_ABORTED)
         bench_error("commit raised between two DSP resets did not end ABORTED");
-      if (record != null && record.flipped) bench_error("commit raised between two DSP resets flipped");
+      if (record != null && record.flipped)
+        bench_error("commit raised between two DSP resets flipped");
       read_reg(REG_COMMIT_STATUS, data);
       if (data[3]) bench_error("a bank is active after two DSP resets");
     end
@@ -1004,6 +1006,206 @@ task automatic test_apb_reset_dsp_handshake();
   end
 endtask
 
+// SNAPSHOT AND HISTOGRAM READ ACROSS A DSP RESET
+typedef enum int {
+  PHASE_CROSSING,  // request high, no acknowledge yet: refused
+  PHASE_SERVED,  // acknowledge high, not yet taken: either
+  PHASE_ACK_CROSSING,  // answer taken, acknowledge still high: served
+  PHASE_ENDED,  // both low: served
+  PHASES
+} port_phase_e;
+
+// SNAPSHOT, or a histogram read of the given bin; returns PSLVERR
+task automatic port_request(input int port, input logic [8:0] bin, output logic slverr);
+  /*verilator no_inline_task*/
+  if (port == HIST_PORT) write_reg_strobe(REG_HIST_ADDR, 32'(bin), 4'hf, slverr);
+  else write_reg_strobe(REG_CMD, 32'(1 << port), 4'hf, slverr);
+endtask
+
+// Waits until the answer is taken and software sees the request end, then reads what it
+// returned. The model checks every read.
+task automatic wait_port_answer(input int port, input int taken_before);
+  /*verilator no_inline_task*/
+  word_t data;
+  for (int count = 0; count < 400 && model.port_busy[port]; count++) pclk_wait(1);
+  if (model.port_busy[port]) bench_error($sformatf("%s never answered", model.port_name(port)));
+  if (model.served_count[port] + model.refused_count[port] != taken_before + 1)
+    bench_error($sformatf(
+                "%s: %0d answers taken for one request",
+                model.port_name(
+                    port
+                ),
+                model.served_count[port] + model.refused_count[port] - taken_before
+                ));
+  if (port == HIST_PORT) wait_hist_done();
+  else wait_cmd_idle(port);
+  read_reg(REG_CMD_STATUS, data);
+  read_reg(REG_HIST_DATA, data);
+  if (port == CMD_SNAPSHOT) begin
+    for (logic [ADDR_W-1:0] addr = REG_SNAP_CDR; addr <= REG_SNAP_SNR_ERR; addr += 4)
+    read_reg(addr, data);
+    read_reg(REG_SNAP_BRINGUP, data);
+    for (int slice = 0; slice < int'(SLICES); slice++)
+    read_reg(REG_SNAP_OFFSET + ADDR_W'(4 * slice), data);
+  end
+endtask
+
+function automatic int port_taken(int port);
+  return model.served_count[port] + model.refused_count[port];
+endfunction
+
+// A request that software sees accepted, which must end as served or not
+task automatic port_request_checked(input int port, input logic [8:0] bin, input bit served,
+                                    input string where);
+  /*verilator no_inline_task*/
+  logic slverr;
+  int   taken;
+  taken = port_taken(port);
+  port_request(port, bin, slverr);
+  if (slverr !== 1'b0) begin
+    bench_error($sformatf("%s %s returned PSLVERR", model.port_name(port), where));
+    return;
+  end
+  wait_port_answer(port, taken);
+  if (model.last_served[port] != served)
+    bench_error($sformatf(
+                "%s %s answered as %s",
+                model.port_name(
+                    port
+                ),
+                where,
+                model.last_served[port] ? "served" : "not served"
+                ));
+endtask
+
+// The request is raised, then a DSP reset falls 0 to 23 DSP cycles later, in each phase of the
+// handshake. Then requests meet a DSP reset while it is held and after its release, and
+// the first request after each recovery must be served. A write 3 pclk edges after the
+// release has its access phase about 27 ns after it, and the configuration side cannot be
+// ready before about 4 Td + 5 Tp (37 ns), so these writes must return PSLVERR.
+task automatic test_port_dsp_reset(int port);
+  /*verilator no_inline_task*/
+  logic slverr;
+  logic [8:0] bin;
+  int taken;
+  int phase_count[PHASES];
+  port_phase_e phase;
+  int accepted;
+  int refused_writes;
+  int length;
+  bin = 9'($urandom);
+  foreach (phase_count[index]) phase_count[index] = 0;
+
+  // Reset after the request
+  for (int round = 0; round < 48; round++) begin
+    wait_ready(5.0);
+    hist_latency = 1 + round % 3;
+    bin++;
+    taken = port_taken(port);
+    port_request(port, bin, slverr);
+    if (slverr !== 1'b0) begin
+      bench_error($sformatf("%s returned PSLVERR while ready", model.port_name(port)));
+      continue;
+    end
+    dsp_wait(round / 2);
+    rst_dsp_n = 1'b0;
+    dsp_wait(1);
+    if (smp_port_req[port] && !smp_port_ack[port]) phase = PHASE_CROSSING;
+    else if (smp_port_req[port]) phase = PHASE_SERVED;
+    else if (smp_port_ack[port]) phase = PHASE_ACK_CROSSING;
+    else phase = PHASE_ENDED;
+    phase_count[phase]++;
+    dsp_wait(round % 2 ? 7 : 0);
+    rst_dsp_n = 1'b1;
+    wait_port_answer(port, taken);
+    if (phase == PHASE_CROSSING && model.last_served[port])
+      bench_error($sformatf(
+                  "%s reset before its acknowledge answered as served (round %0d)",
+                  model.port_name(
+                      port
+                  ),
+                  round
+                  ));
+    if (phase >= PHASE_ACK_CROSSING && !model.last_served[port])
+      bench_error($sformatf(
+                  "%s reset after its answer was taken answered as not served (round %0d)",
+                  model.port_name(
+                      port
+                  ),
+                  round
+                  ));
+    wait_ready(5.0);
+    bin++;
+    port_request_checked(port, bin, 1'b1, "after the recovery");
+  end
+  foreach (phase_count[index]) begin
+    if (phase_count[index] == 0)
+      bench_error($sformatf("no DSP reset fell in phase %0d of the handshake", index));
+  end
+
+  // Requests during and after the reset. One accepted before the configuration side knows
+  // of the reset is not served; none is accepted from the release to the end of the flag
+  // handshake.
+  accepted = 0;
+  refused_writes = 0;
+  for (int round = 0; round < 16; round++) begin
+    wait_ready(5.0);
+    length = (round < 6) ? 1 : 40;
+    bin++;
+    taken = port_taken(port);
+    fork
+      begin
+        dsp_wait(1);
+        rst_dsp_n = 1'b0;
+        dsp_wait(length);
+        rst_dsp_n = 1'b1;
+      end
+      begin
+        @(posedge clk_dsp);
+        if (round < 12) pclk_wait(round % 6);
+        else begin
+          wait (rst_dsp_n === 1'b0);
+          wait (rst_dsp_n === 1'b1);
+          pclk_wait(round % 4);
+        end
+        port_request(port, bin, slverr);
+      end
+    join
+    if (slverr === 1'b0) begin
+      accepted++;
+      if (round >= 12)
+        bench_error($sformatf(
+                    "%s accepted in the flag handshake after the DSP reset (round %0d)",
+                    model.port_name(
+                        port
+                    ),
+                    round
+                    ));
+      wait_port_answer(port, taken);
+      if (model.last_served[port])
+        bench_error($sformatf(
+                    "%s raised after the DSP reset answered as served (round %0d)",
+                    model.port_name(
+                        port
+                    ),
+                    round
+                    ));
+    end else begin
+      refused_writes++;
+    end
+    wait_ready(5.0);
+    bin++;
+    port_request_checked(port, bin, 1'b1, "after the recovery");
+  end
+  if (accepted == 0) bench_error("no request was accepted after the DSP reset");
+  if (refused_writes == 0) bench_error("no request returned PSLVERR during the DSP reset");
+  $display("%s: %0d served, %0d not served; phases %0d %0d %0d %0d; %0d accepted in reset",
+           model.port_name(port), model.served_count[port], model.refused_count[port],
+           phase_count[PHASE_CROSSING], phase_count[PHASE_SERVED], phase_count[PHASE_ACK_CROSSING],
+           phase_count[PHASE_ENDED], accepted);
+  hist_latency = 1;
+endtask
+
 task automatic run_test(string name);
   /*verilator no_inline_task*/
   case (name)
@@ -1033,6 +1235,8 @@ task automatic run_test(string name);
     "dsp_reset_twice_start": test_dsp_reset_twice_start();
     "dsp_reset_twice_commit": test_dsp_reset_twice_commit();
     "apb_reset_dsp_handshake": test_apb_reset_dsp_handshake();
+    "snapshot_dsp_reset": test_port_dsp_reset(CMD_SNAPSHOT);
+    "hist_dsp_reset": test_port_dsp_reset(HIST_PORT);
     default: bench_error({"unknown test ", name});
   endcase
 endtask
