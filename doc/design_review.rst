@@ -629,8 +629,11 @@ the ids continue those of the draft findings above.
      - A not-served answer ends the request (busy falls, HIST_DATA[31] is set with [30])
        and leaves the snapshot registers, CMD_STATUS[8] and HIST_DATA[15:0] unchanged.
      - ``a_refused_snapshot``, ``a_refused_hist`` of ``stg_apb_regs_chk``;
-       ``ctl_*_snapshot_dsp_reset``, ``ctl_*_hist_dsp_reset``, which fail on
-       ``a_snapshot_kept`` and ``a_hist_data_kept`` (README, Known issues)
+       ``ctl_*_snapshot_dsp_reset``, ``ctl_*_hist_dsp_reset`` (``make test-ctl``). These
+       found the returned snapshot and histogram count loaded on a DSP reset edge that fell
+       on the serving edge (``a_snapshot_kept``, ``a_hist_data_kept``), because the
+       synchronous reset left the receiver's decisions live on that edge. The receiver now
+       masks them with the reset, and all four tests pass.
    * - HS-15
      - low
      - The cost of +15 flip-flops adds up, but 14 of them are synchronizer flip-flops. The

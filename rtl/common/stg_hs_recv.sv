@@ -45,9 +45,11 @@ module stg_hs_recv (
 
   // DECISIONS
   // A request high on the first DONE edge after a reset may be older than the reset, so it
-  // is refused whatever its age.
-  assign refuse  = (state_q == RECV_WAIT) && decide && req_sync;
-  assign pending = (state_q == RECV_PENDING) && ready;
+  // is refused whatever its age. The reset is synchronous and the state still reads as
+  // before on the reset edge, so both decisions are masked there to keep the returned values
+  // and the command pulses off that edge.
+  assign refuse  = (state_q == RECV_WAIT) && decide && req_sync && rst_n;
+  assign pending = (state_q == RECV_PENDING) && ready && rst_n;
   assign answer  = refuse || (pending && req_sync && respond);
   assign served  = !refuse;
   assign quiet   = !ack && !req_sync;
