@@ -19,8 +19,8 @@ if {[llength $pclk_port] > 0} {
 # The APB ports and irq belong to pclk, every other port to clk_dsp. The ports of a variant
 # top and the APB ports meet registers outside, so their setup delay is 10 percent of the
 # period. A port of a unit laid out on its own can meet logic of the neighbouring unit on
-# both sides, so the two units split the DSP period evenly between them. Hold delays are
-# 20 ps.
+# both sides, so the two units split the DSP period evenly between them, except on the
+# ports of the budget table below. Hold delays are 20 ps.
 set dsp_share 0.5
 if {[string match stg_pam4rx_* [current_design]]} {
   set dsp_share 0.1
@@ -56,6 +56,33 @@ set_input_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] $dsp_input
 set_input_delay -clock clk_dsp -min 20 $dsp_inputs
 set_output_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] $dsp_outputs
 set_output_delay -clock clk_dsp -min 20 $dsp_outputs
+
+# PORT BUDGETS
+# A port whose far end is a register, or close to one, leaves the rest of the period to the
+# logic that passes through the unit on the other side. Each line gives the design, its
+# port pattern, the share of the DSP period outside the design on that port, and the reason.
+# The two ends of a budgeted port add up to one period.
+set port_budgets {
+  stg_regs_flat sw_abort 0.1 {launched by abort_q of the sequencer}
+  stg_seq_flat sw_abort 0.9 {passes the commit controller to flip}
+}
+foreach {design pattern share reason} $port_budgets {
+  if {[current_design] ne $design} {
+    continue
+  }
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] == 0} {
+    error "port budget of $design matches no port: $pattern"
+  }
+  foreach port $ports {
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay -clock clk_dsp -max [expr {$clk_period * $share}] $port
+    } else {
+      set_output_delay -clock clk_dsp -max [expr {$clk_period * $share}] $port
+    }
+  }
+}
+
 if {[llength $apb_inputs] > 0} {
   set_input_delay -clock pclk -max [expr {$pclk_period / 10}] $apb_inputs
   set_input_delay -clock pclk -min 20 $apb_inputs

@@ -60,3 +60,25 @@ foreach net [$block getNets] {
 }
 puts "routed_nets [expr {$nets - $unrouted}]"
 puts "unrouted_nets $unrouted"
+
+# THROUGH PATHS
+# The worst path from an input port to each output port that has one, a path that the
+# neighbouring units share with this one
+set inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni {clk_dsp pclk}} {
+    lappend inputs $port
+  }
+}
+foreach corner $::env(CORNERS) {
+  set count 0
+  foreach path_end [find_timing_paths -from $inputs -to [all_outputs] -path_delay max \
+                      -corner $corner -group_path_count 1000000 -endpoint_path_count 1 \
+                      -sort_by_slack] {
+    set start [lindex [[$path_end path] pins] end]
+    puts "through $corner [get_full_name $start] [get_full_name [$path_end pin]]\
+      [sta::format_time [$path_end slack] 1]"
+    incr count
+  }
+  puts "through_paths $corner $count"
+}
