@@ -12,7 +12,7 @@ FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby
 formal_task = $(word 2,$(subst :, ,$(1)))
-FORMAL_SOURCES := $(wildcard dv/formal/*_fv.sv) $(RTL_FILES)
+FORMAL_SOURCES := $(wildcard dv/formal/*_fv.sv dv/formal/*_fv.svh) $(RTL_FILES)
 
 define formal_rule
 $(BUILD)/formal/$(call formal_name,$(1)).status: $(call formal_file,$(1)) $(FORMAL_SOURCES) dv/formal/run_proof.sh

@@ -19,4 +19,5 @@ rtl/slicer/stg_slicer_prefix.sv
 rtl/slicer/stg_slicer_lane.sv
 rtl/slicer/stg_slicer.sv
 dv/formal/stg_slicer_flat.sv
+dv/formal/noiseless_fv.svh
 dv/formal/slicer_fv.sv

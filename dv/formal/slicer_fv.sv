@@ -20,15 +20,8 @@ module slicer_fv
   // the level of its symbol. Each sample then lies 32 from its nearest threshold and on its
   // own reference, whatever the previous decision. The margin is free and may change on
   // every cycle.
-  localparam level_t [3:0] LEVELS = {8'sd96, 8'sd32, -8'sd32, -8'sd96};
+  `include "noiseless_fv.svh"
   localparam logic [7:0] DISTANCE = 8'd32;
-
-  function automatic set_t noiseless(set_t set);
-    set_t result = set;
-    result.coef.level = LEVELS;
-    result.coef.feedback = '0;
-    return result;
-  endfunction
 
   set_t                      dut_set0;
   set_t                      dut_set1;
