@@ -85,7 +85,7 @@ Targets
        ``sr32_latency_sr``, ``sr160_latency_sr`` (every mode is swept and committed)
      - ``a_tag_latency`` (trim, slicer, MLSE), ``a_mlse_tag`` (decode),
        ``a_data_latency`` (FFE), ``a_decision_rule`` (slicer), ``a_decision_latency``
-       (MLSE); ``make formal``: ``decode_*``, ``ffe_*``, ``slicer``, ``mlse``
+       (MLSE); ``make formal``: ``decode_*``, ``ffe_*``, ``slicer``, ``mlse_*``
    * - loop latency, ``adc_data`` to ``pi_code``
      - at most 20 cycles
      - the same tests
@@ -184,10 +184,11 @@ proofs, gives the kind, depth and status of each.
      - ``ffe_lr16``, ``ffe_lr32``, ``ffe_sr16``
      - ``a_valid``, ``a_tag``, ``a_window``, ``a_coef``
    * - equal path latency: the slicer decides every sample LAT_SLICER cycles after it
-       entered, and the MLSE a marked block LAT_MLSE cycles after it entered (bounded)
-     - ``slicer``, ``mlse``
+       entered, and the MLSE puts out the valid rule and tag of every block and the
+       decisions of a marked block LAT_MLSE cycles after it entered
+     - ``slicer``, ``mlse_control``, ``mlse_data``
      - ``a_valid``, ``a_tag``, ``a_sym``, ``a_err``, ``a_flag`` (slicer), ``a_valid``,
-       ``a_tag``, ``a_data`` (MLSE)
+       ``a_tag`` (``mlse_control``), ``a_data`` (``mlse_data``)
    * - phase-code step bound for any detector input, gear and ramp
      - ``cdr_loop``
      - ``a_step_bound``, ``a_manual_step``, ``a_pi_code``
@@ -206,8 +207,8 @@ proofs, gives the kind, depth and status of each.
        stale acknowledge, served and not-served answers, answer data, no duplicate served,
        active bank and progress (undecided)
 
-The input register and the trim are not proved. The MLSE check is bounded at depth 16 and
-covers noiseless blocks only, and the FFE proof covers the window select, not the multiply
+The input register and the trim are not proved. The MLSE data proof covers noiseless blocks
+with one marked block only, and the FFE proof covers the window select, not the multiply
 lanes behind it, which have no mode input. The latency tests sweep every mode in simulation.
 
 Corner cases
@@ -883,6 +884,6 @@ measured above.
      - not observed; the in-service abort tests freeze the adaptation engine
    * - the 160-lane tests and the ``ser`` group
      - not run with coverage; their cover points are counted from the 32-lane benches only
-   * - the MLSE latency on noisy blocks, and later than 15 cycles after a reset
-     - simulation only (``a_decision_latency``); the ``mlse`` check is bounded and its
-       blocks are noiseless
+   * - the MLSE latency on noisy blocks
+     - simulation only (``a_decision_latency``); the blocks of ``mlse_data`` are
+       noiseless

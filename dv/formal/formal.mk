@@ -3,11 +3,11 @@
 # folder under $(BUILD)/formal. The target fails on any status but PASS, except a FAIL or an
 # undecided TIMEOUT of a proof that dv/known_failures.list names as formal_<name>. Such a task
 # is reported as a known failure and never counts as proved.
-# The ffe and slicer tasks are k-induction proofs. The mlse task is a bounded check of depth
-# 16: its longest sequence is the reset, the three blocks of a window and the 12 cycles to
-# the output, which its first check at step 15 covers (see README.rst, Formal proofs).
+# The ffe, slicer and mlse tasks are k-induction proofs. The mlse_data induction checks the
+# step of 14 frames only (see README.rst, Formal proofs).
 FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_cdc:progress \
-	regs_cdc:cover cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse
+	regs_cdc:cover cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse:control \
+	mlse:data
 
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby
