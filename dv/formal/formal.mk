@@ -5,9 +5,11 @@
 # is reported as a known failure and never counts as proved.
 # The ffe and slicer tasks are k-induction proofs. The mlse task is a bounded check of depth
 # 16: its longest sequence is the reset, the three blocks of a window and the 12 cycles to
-# the output, which its first check at step 15 covers (see README.rst, Formal proofs).
-FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_cdc:progress \
-	regs_cdc:cover cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse
+# the output, which its first check at step 15 covers (see README.rst, Formal proofs). The
+# regs_cdc_answers_bmc task is a bounded run to depth 40 that shows a fault, not a proof.
+FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_cdc:answers_bmc \
+	regs_cdc:progress regs_cdc:cover regs_cdc:cover_long cdr_loop decode:lr decode:sr ffe:lr16 \
+	ffe:lr32 ffe:sr16 slicer mlse
 
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby
@@ -30,3 +32,9 @@ formal: $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(call formal_name,$(pr
 	  else verdict=FAILED; failed=1; fi; \
 	  printf '%-20s %-8s %5s s  %s\n' $$name $$status $$seconds "$$verdict"; \
 	done; exit $$failed
+
+# Flip-flops of the handshake modules, those of their synchronizers apart (Cost of the
+# handshakes in doc/interface.rst)
+.PHONY: regs-cdc-cost
+regs-cdc-cost:
+	@dv/formal/regs_cdc_cost.sh $(BUILD)

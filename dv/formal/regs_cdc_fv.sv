@@ -373,8 +373,16 @@ module regs_cdc_fv (
       always @(*) begin
         if (live) begin
           cover (refuse);
+          if (port < 2) cover (serve_now && dsp_reset_seen_q);
+        end
+      end
+`endif
+
+`ifdef COVER_LONG
+      always @(*) begin
+        if (live) begin
           cover (take && !take_served_g[port]);
-          cover (serve_now && dsp_reset_seen_q);
+          if (port >= 2) cover (serve_now && dsp_reset_seen_q);
         end
       end
 `endif
@@ -403,14 +411,10 @@ module regs_cdc_fv (
 
 `ifdef COVER
   // COVER POINTS
-  wire commit_take = apb_live && done_g[COMMIT];
-  reg [2:0] apb_edges_q = 3'd7;  // pclk edges since the last DSP reset
   reg done_before_q = 1'b0;  // the DSP flag state reached DONE before the last DSP reset
   reg done_then_q = 1'b0;
 
   always @($global_clock) begin
-    if (dsp_reset) apb_edges_q <= 3'd0;
-    else if (edge_apb && apb_edges_q != 3'd7) apb_edges_q <= apb_edges_q + 3'd1;
     if (dsp_reset) done_before_q <= done_then_q;
     if (dsp_reset) done_then_q <= 1'b0;
     else if (dsp_done) done_then_q <= 1'b1;
@@ -420,11 +424,37 @@ module regs_cdc_fv (
     if (live) begin
       c_dsp_wait_seen_high : cover (rst_dsp_n && !dsp_flag && !dsp_done && dsp_seen);
       c_apb_wait_seen_high : cover (presetn && !apb_flag && !apb_done && apb_seen);
-      c_commit_after_dsp_reset :
-      cover (commit_take && dsp_reset_seen_q && apb_edges_q <= SYNC_STAGES + 1);
       c_torn : cover (torn);
       c_done_twice : cover (dsp_live && dsp_done && !dsp_done_g && done_before_q);
       c_apb_ready_first : cover (apb_ready && !dsp_ready);
+    end
+  end
+`endif
+
+`ifdef COVER_LONG
+  // COVER POINTS OF LONG SEQUENCES
+  wire commit_take = apb_live && done_g[COMMIT];
+  reg [2:0] apb_edges_q = 3'd7;  // pclk edges since the last DSP reset
+
+  always @($global_clock) begin
+    if (dsp_reset) apb_edges_q <= 3'd0;
+    else if (edge_apb && apb_edges_q != 3'd7) apb_edges_q <= apb_edges_q + 3'd1;
+  end
+
+  // Both clocks toggle on every step, so that these points fit a depth that the solver
+  // reaches. A trace found here is also one of free clocks, and none of these points
+  // depends on the clock ratio.
+  always @(*) begin
+    if (!init_q) begin
+      assume (pclk != pclk_g);
+      assume (clk_dsp != clk_dsp_g);
+    end
+  end
+
+  always @(*) begin
+    if (live) begin
+      c_commit_after_dsp_reset :
+      cover (commit_take && dsp_reset_seen_q && apb_edges_q <= SYNC_STAGES + 1);
     end
   end
 `endif
