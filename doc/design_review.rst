@@ -640,7 +640,10 @@ the ids continue those of the draft findings above.
      - The cost table counts the synchronizers apart from the other flip-flops. With the
        rule of HS-16 the model found no wrong mark, so the mark could save 18 flip-flops
        and six synchronizers once it has been argued.
-     - None. The cost table of the specification is unchanged
+     - The cost table of the specification (Cost) gives the synchronizer flip-flops
+       apart, measured by ``make regs-cdc-cost``: 213 flip-flops per lane, 86 of them in
+       synchronizers, 15 more than before and 14 of those in synchronizers. The mark was
+       not tried
    * - HS-16
      - low
      - The revision states that the DSP side is always ready first, so that after a DSP
@@ -982,8 +985,116 @@ wording.
 
 The RTL now implements the revision with these fixes. HS-9, HS-10 and HS-16 were settled in
 the specification first (Clocks and resets, Request handshake, Proof obligations), and the
-wording of HS-11 to HS-14 was taken in. The cost table of HS-15 was not changed. The column
+wording of HS-11 to HS-14 was taken in. The cost table of HS-15 was measured again after
+the RTL was written and now counts the synchronizers apart. The column
 "covered by" of both tables gives the tests and proofs of the RTL.
+
+Findings of the ``regs_cdc`` proofs
+-----------------------------------
+
+The ``regs_cdc_answers`` properties were checked by BMC (``abc bmc3``) and by PDR on the
+cone of single properties, on the synchronizer model of HS-10. Two of them fail on the RTL.
+BMC to step 40 found no failure of the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - HS-17
+     - high
+     - A stale acknowledge completes the next request after APB resets close together
+       (table below). A flag state may take as its answer a seen raised on the flag of an
+       earlier state (HS-12). For the APB flag such a seen is set when the receivers look
+       quiet, but they may not yet have seen the fall of a request that the later APB
+       reset forgot. The receiver then refuses or serves that request, and when the
+       first sample of its acknowledge resolves one edge late, the acknowledge reaches the
+       sender only after it has turned ready and raised its next request. That START is
+       answered as not served although the DSP side never saw it (no stale acknowledge, on
+       every port at step 36). A trace that fails at step 48 goes on to answer a START as
+       served that was never served, because the DSP side served the forgotten one (served
+       answer). With the plain two-flop synchronizer PDR proves both properties for START.
+     - Not fixed, because the fault lies in the flag protocol and not in one module. The
+       APB flag state must accept only a seen raised for its own flag, for example with a
+       seen that echoes a parity bit of the flag. This changes the specification
+       (In-reset flag handshakes) and must be reviewed first.
+     - ``regs_cdc_answers_bmc`` fails on it, ``regs_cdc_answers`` is undecided (both in
+       ``dv/known_failures.list``)
+
+**HS-17, a refused START answers the next START.** The steps are those of the
+``regs_cdc_answers_bmc`` counterexample (``make formal``,
+``build/formal/regs_cdc_answers_bmc/engine_0/trace.vcd``). ``dv/formal/vcd_table.py`` prints
+two rows for each step, so step n is its row 2n. An edge samples the other side as it was at
+the step before. FA, SD, F, S and R are ``apb_rst_flag``, ``apb_rst_seen``,
+``dsp_rst_flag``, ``dsp_rst_seen`` and ``dsp_ready``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 41 41
+
+   * - step
+     - edge
+     - configuration side
+     - DSP side
+   * - 7, 9
+     - pclk
+     - FA = 1, then an APB reset
+     - 
+   * - 12
+     - DSP
+     - 
+     - SD set on the FA of step 7
+   * - 14
+     - DSP
+     - 
+     - DSP reset, R = 0
+   * - 16, 18
+     - pclk
+     - FA = 1, and DONE at 18 on the SD of step 12. Ready at 18, because R is still read
+       as 1
+     - 
+   * - 20
+     - pclk
+     - START written, request raised
+     - 
+   * - 22
+     - pclk, DSP
+     - APB reset: the request falls and is forgotten
+     - F = 1. The FA of steps 16 to 17 is now synchronized
+   * - 25
+     - DSP
+     - 
+     - SD set on that FA. The receivers look quiet, because the START request is still in
+       the first synchronizer stage. DONE on a seen of an earlier flag
+   * - 27
+     - DSP
+     - 
+     - first DONE edge: the START receiver finds the request high and refuses it. The
+       acknowledge is high from step 27 to step 29
+   * - 28
+     - pclk
+     - FA = 1. The first stage of the acknowledge synchronizer keeps 0
+     - 
+   * - 30
+     - pclk
+     - DONE on the SD of step 25: ready, with the synchronized acknowledge still 0
+     - DSP reset, acknowledge low
+   * - 32
+     - pclk
+     - START written again, request raised. The synchronized acknowledge rises
+     - 
+   * - 36
+     - pclk
+     - answer taken as not served on the refusal of step 27
+     - 
+
+Expected: the second START is answered by an acknowledge raised for it. Seen: it is answered
+by the refusal of the START that the APB reset of step 22 forgot, and the DSP side never sees
+it.
 
 Mutant table
 ------------

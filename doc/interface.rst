@@ -490,27 +490,72 @@ request then ends until they stop, but none is lost or answered twice.
 Cost
 ~~~~
 
-.. list-table:: Flip-flops per lane against the previous handshake
+The handshake logic of one lane has 213 flip-flops, 86 of them in synchronizers. The
+flip-flops of each handshake module are those of ``make regs-cdc-cost``, which counts them
+after a Yosys synthesis that keeps the state encoding of the RTL. The flag and served-bit
+registers of stg_apb_regs and stg_commit_ctrl are counted from the RTL. Data that crosses
+while a handshake holds it (commit bank, mask and shadow, commit result, snapshot,
+histogram address and count) is not counted.
+
+.. list-table:: Flip-flops per lane
    :header-rows: 1
 
    * - item
-     - flip-flops
-   * - ready bit of each side's flag state
-     - +2
-   * - ``dsp_ready`` synchronizer on the configuration side
-     - +2
-   * - receiver state, 3 bits in place of 2, for 13 receivers (commit, 5 commands,
-       histogram, 6 event clears)
-     - +13
-   * - receiver settle counters, no longer needed because a receiver decides only when the
-       side is ready, at least ``SYNC_STAGES`` + 1 edges after its reset
-     - -26
-   * - served bit and its 2-flop synchronizer for 5 commands and the histogram readout
-     - +18
+     - instances
+     - synchronizer
+     - other
+     - change against the previous handshake
+   * - request sender, stg_hs_send (commit, 5 commands, histogram readout)
+     - 7
+     - 14
+     - 14
+     - none
+   * - event status and clear sender, stg_event_cdc_dst
+     - 6
+     - 24
+     - 24
+     - none
+   * - request receiver, stg_hs_recv (commit, 5 commands, histogram readout)
+     - 7
+     - 14
+     - 35
+     - -7 other: state of 3 bits in place of 2, and no settle counter of 2 bits, because
+       a receiver decides only when the side is ready, at least ``SYNC_STAGES`` + 1
+       edges after its reset
+   * - event sticky bit and clear receiver, stg_event_cdc_src
+     - 6
+     - 12
+     - 36
+     - -6 other, as for the request receiver
+   * - APB flag state, ``dsp_rst_seen`` and the synchronizers of ``apb_rst_seen``,
+       ``dsp_rst_flag`` and ``dsp_ready``
+     - 1
+     - 6
+     - 3
+     - +2 synchronizer (``dsp_ready``), +1 other (ready bit)
+   * - DSP flag state, ``apb_rst_seen`` and the synchronizers of ``apb_rst_flag`` and
+       ``dsp_rst_seen``
+     - 1
+     - 4
+     - 3
+     - +1 other (ready bit)
+   * - served bits of the 5 commands and the histogram readout, and their synchronizers
+     - 6
+     - 12
+     - 6
+     - +12 synchronizer, +6 other
    * - not-served status bits (CMD_STATUS[20:16], HIST_DATA[30])
-     - +6
+     - 6
+     - 0
+     - 6
+     - +6 other
    * - total
-     - +15
+     - 
+     - 86
+     - 127
+     - +14 synchronizer, +1 other
+
+Of the 15 flip-flops that the revision adds, 14 sit in the seven new synchronizers.
 
 The sender gains no state. The withdrawal on a drop of ready and the commit drop on the
 configuration side are removed.

@@ -200,11 +200,12 @@ proofs, gives the kind, depth and status of each.
      - ``a_req_rise_ready``, ``a_ack_rise_ready``, ``a_ack_once``, ``a_clear_once``
    * - in-reset flag and request handshakes of the register file and the commit controller
        under any resets, on a synchronizer that may resolve a bit one edge late
-     - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_progress``,
-       ``regs_cdc_cover``
+     - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_answers_bmc``,
+       ``regs_cdc_progress``, ``regs_cdc_cover``, ``regs_cdc_cover_long``
      - every reset seen, no loss, no duplicate taken, none served in reset (proved); no
-       stale acknowledge, served and not-served answers, answer data, no duplicate served,
-       active bank and progress (undecided)
+       stale acknowledge and served answer (false, HS-17); not-served answer, answer data,
+       no duplicate served, active bank and progress (undecided); every cover point
+       reached
 
 The input register and the trim are not proved. The MLSE check is bounded at depth 16 and
 covers noiseless blocks only, and the FFE proof covers the window select, not the multiply
@@ -441,7 +442,7 @@ Design review
      - ``c_refuse``
    * - HS-2, HS-5, HS-16
      - ``ctl_*_dsp_reset_twice_start``, ``ctl_*_apb_reset_dsp_handshake``,
-       ``regs_cdc_answers`` (undecided)
+       ``regs_cdc_answers`` (undecided), ``regs_cdc_answers_bmc`` (fails on HS-17)
      - ``c_apb_ready_first``
    * - HS-6, HS-11
      - ``regs_cdc_safety``
@@ -454,6 +455,12 @@ Design review
      - ``c_torn``, ``c_done_twice``
    * - HS-9
      - every test that binds ``stg_commit_ctrl_chk``
+     - 
+   * - HS-15
+     - ``make regs-cdc-cost``
+     - 
+   * - HS-17
+     - ``regs_cdc_answers_bmc`` (fails)
      - 
 
 Cover points
