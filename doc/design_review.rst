@@ -992,9 +992,10 @@ the RTL was written and now counts the synchronizers apart. The column
 Findings of the ``regs_cdc`` proofs
 -----------------------------------
 
-The ``regs_cdc_answers`` properties were checked by BMC (``abc bmc3``) and by PDR on the
-cone of single properties, on the synchronizer model of HS-10. Two of them fail on the RTL.
-BMC to step 40 found no failure of the others.
+The ``regs_cdc_answers`` properties were checked by hand with ``abc bmc3`` and with ``abc
+pdr`` on the cone of single properties, on the model of ``regs_cdc_answers`` and so on the
+synchronizer model of HS-10. Two of them fail on the RTL. BMC of all properties to step 40
+found no failure of the others.
 
 .. list-table::
    :header-rows: 1
@@ -1017,7 +1018,8 @@ BMC to step 40 found no failure of the others.
        answered as not served although the DSP side never saw it (no stale acknowledge, on
        every port at step 36). A trace that fails at step 48 goes on to answer a START as
        served that was never served, because the DSP side served the forgotten one (served
-       answer). With the plain two-flop synchronizer PDR proves both properties for START.
+       answer). With the plain two-flop synchronizer PDR on the cone proves both properties
+       for START.
      - Not fixed, because the fault lies in the flag protocol and not in one module. The
        APB flag state must accept only a seen raised for its own flag, for example with a
        seen that echoes a parity bit of the flag. This changes the specification
