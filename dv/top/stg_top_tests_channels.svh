@@ -36,6 +36,36 @@ function automatic string channel_name();
   return path;
 endfunction
 
+// Acquisition fields of CTRL for a study, the reset values unless +eye_thr, +eye_open,
+// +eye_closed, +lock_eye_thr, +esc_step, +kp, +ki, +pmax or +faid_step give others (the last
+// four in the acquisition gear)
+task automatic channel_study_ctrl();
+  /*verilator no_inline_task*/
+  ctrl_grp_t ctrl = ctrl_default(VARIANT);
+  stg_reg_words_pkg::ctrl_words_t words;
+  bit changed = 1'b0;
+  int value;
+  if ($value$plusargs("eye_thr=%d", value)) {changed, ctrl.eye_thr} = {1'b1, 8'(value)};
+  if ($value$plusargs("eye_open=%d", value)) {changed, ctrl.eye_open} = {1'b1, 8'(value)};
+  if ($value$plusargs("eye_closed=%d", value)) {changed, ctrl.eye_closed} = {1'b1, 8'(value)};
+  if ($value$plusargs("lock_eye_thr=%d", value)) {changed, ctrl.lock_eye_thr} = {1'b1, 8'(value)};
+  if ($value$plusargs("esc_step=%d", value)) {changed, ctrl.esc_step} = {1'b1, 8'(value)};
+  if ($value$plusargs("kp=%d", value)) {changed, ctrl.gear_acq.kp} = {1'b1, 5'(value)};
+  if ($value$plusargs("ki=%d", value)) {changed, ctrl.gear_acq.ki} = {1'b1, 5'(value)};
+  if ($value$plusargs("pmax=%d", value)) {changed, ctrl.gear_acq.pmax} = {1'b1, 8'(value)};
+  if ($value$plusargs("faid_step=%d", value))
+    {changed, ctrl.gear_acq.faid_step} = {1'b1, 8'(value)};
+  if (!changed) return;
+  words = stg_reg_words_pkg::ctrl_to_words(ctrl);
+  foreach (words[word])
+    if (word inside {CTRL_EYE, CTRL_LOCK2, CTRL_GEAR_ACQ0, CTRL_GEAR_ACQ1})
+      ctrl_write(word, words[word]);
+  $display(
+      "study: eye_thr %0d, eye_open %0d, eye_closed %0d, lock_eye_thr %0d, esc_step %0d, acquisition kp %0d ki %0d pmax %0d faid_step %0d",
+      ctrl.eye_thr, ctrl.eye_open, ctrl.eye_closed, ctrl.lock_eye_thr, ctrl.esc_step,
+      ctrl.gear_acq.kp, ctrl.gear_acq.ki, ctrl.gear_acq.pmax, ctrl.gear_acq.faid_step);
+endtask
+
 // BRING-UP WITH THE LEARNING CURVE
 
 // The preparation of the other bring-up tests, then the reset values of the adaptation steps
@@ -45,6 +75,7 @@ task automatic channel_prepare(stg_taps_file taps, int code);
   seq_prepare(taps, code, channel_t_ffe());
   ctrl_write(CTRL_ADAPT, adapt_word(
              1'b0, int'(defaults.mu_ffe), int'(defaults.mu_level), int'(defaults.mu_fb), 0));
+  channel_study_ctrl();
   commit_ok(groups(0, 0, 0, 0, 1), free_bank());
 endtask
 

@@ -264,6 +264,11 @@ module stg_cdr_tb;
     if ($value$plusargs("lock_good=%d", override)) set.ctrl.lock_good = 2'(override);
     if ($value$plusargs("lock_f_thr=%d", override)) set.ctrl.lock_f_thr = 16'(override);
     if ($value$plusargs("eye_thr=%d", override)) set.ctrl.eye_thr = 8'(override);
+    if ($value$plusargs("eye_open=%d", override)) set.ctrl.eye_open = EYE_SUM_W'(override);
+    if ($value$plusargs("eye_closed=%d", override)) set.ctrl.eye_closed = EYE_SUM_W'(override);
+    if ($value$plusargs("lock_eye_thr=%d", override)) set.ctrl.lock_eye_thr = 8'(override);
+    if ($value$plusargs("esc_step=%d", override)) set.ctrl.esc_step = 8'(override);
+    if ($value$plusargs("pmax=%d", override)) set.gear.pmax = 8'(override);
     if ($value$plusargs("feedback_delta=%d", override))
       set.coef.feedback = fb_t'(taps.feedback + override);
     return set;
@@ -1026,6 +1031,32 @@ module stg_cdr_tb;
     mean = real'(total) / real'(blocks * EYE_LANES);
   endtask
 
+  // Mean AGC measure against the phase code, and its mean over the UI, at the reset gain. A
+  // study of the gain that the AGC sets while the phase drifts; it prints only.
+  task automatic magnitude_sweep();
+    /*verilator no_inline_task*/
+    set_t set = taps_set(1'b0);
+    real  mean;
+    real  total = 0.0;
+    set.ctrl.cdr_manual = 1'b1;
+    set0 = set;
+    set1 = set;
+    reset_dut();
+    start_channel(0.0, seed);
+    code_override = 0;
+    source_on = 1'b1;
+    for (int code = 0; code < PI_STEPS; code++) begin
+      code_override = code;
+      wait_cycles(8);
+      measure_magnitude(200, 128, mean);
+      total += mean;
+      $display("MAGNITUDE code %3d mean %6.2f", code, mean);
+    end
+    $display("MAGNITUDE over the UI %6.2f", total / PI_STEPS);
+    source_on = 1'b0;
+    code_override = -1;
+  endtask
+
   task automatic check_agc(int offset_codes);
     /*verilator no_inline_task*/
     set_t set = taps_set(1'b0);
@@ -1135,6 +1166,7 @@ module stg_cdr_tb;
         sweep(1'b0, 200);
         sweep(1'b1, 200);
       end
+      "magnitude_sweep": magnitude_sweep();
       "acquire_0ppm": test_acquire(0.0);
       "acquire_p200ppm": test_acquire(200.0);
       "acquire_m200ppm": test_acquire(-200.0);
