@@ -1255,7 +1255,8 @@ For each slicer block, with decisions d and errors e:
 
 Lane 0 is left out of ``pd_sum``, so the detector needs nothing from the previous block.
 ``c`` is the closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other
-clock-recovery field come from the set named by the block's tag.
+clock-recovery field come from the set named by the block's tag, ``eye_thr``, ``eye_open``
+and ``eye_closed`` from its GEAR group (see `Acquisition from the preset`_).
 
 A block captured on input edge n is at the loop filter input on the cycle that ends with
 edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
@@ -1625,21 +1626,172 @@ At 160 lanes the top-level bring-up tests start from the nominal preset on these
 with the AGC on, at 0 and ±200 ppm with 0.1 UI of sinusoidal jitter, from codes 0 and 64
 (``make test``, ``*160_seq_channel_*``, three runs a channel). In TRACK the AGC stood 5 VGA
 steps below its reset code on the 9 dB SR channel, 5 to 7 above on the 15 dB SR channel, 2
-below on the 24 dB LR channel and 5 above on the 32 dB LR channel. Every run locked and
-reached TRACK except the two LR runs at 24 dB and ±200 ppm (from code 64 at +200 ppm and from
-code 0 at -200 ppm), whose ACQUIRE ended in FAIL after ``t_acq``. In the
-traced run at +200 ppm the closed count of every lock window stayed at 105 to 112
-sixteenths, so ``W`` never fell below ``eye_open`` while the phase drifted, no slip was
-classified, the frequency aid never acted and ``f`` had covered only about a third of the
-offset when ``t_acq`` expired. The eye of that channel reads no code with ``c`` = 0 (the table
-above), and at 4 codes of drift per cycle an eight-block sum spans 32 codes of phase. This
-needs a change of the acquisition rule, which is left to a design review.
+below on the 24 dB LR channel and 5 above on the 32 dB LR channel. With the eye fields of
+the tracking gear in both gears, every run locked and reached TRACK except the two LR runs
+at 24 dB and ±200 ppm, whose ACQUIRE ended in FAIL after ``t_acq``. The acquisition eye
+fields of `Acquisition from the preset`_ were chosen for these two runs.
+
+Acquisition from the preset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The gear presets carry their own ``eye_thr``, ``eye_open`` and ``eye_closed`` (bank word 30),
+because the eye that acquisition can rely on is not the one that tracking needs. The
+acquisition preset has 14, 44 and 52 in LR. The tracking preset keeps the values of
+`Measured eye and detector under noise`_ (12, 32 and 56 in LR), and both SR presets keep
+16, 32 and 48. The closed count, the eye state and the run classifier read the fields from
+the set of the block, as before, so the ACQUIRE, REACQUIRE and TRACK commits switch them
+from the first block with the new tag and leave ``W``, ``E`` and the run state as they are.
+``lock_eye_thr`` stays in CTRL. The RTL and the reference model do not implement this yet.
+The figures below come from runs with the values programmed by the testbenches' ``+eye_thr``,
+``+eye_open`` and ``+eye_closed``, which apply them to both gears.
+
+The acquisition gain is the cause. The AGC runs in the AGC state while the loop is still
+far from the frequency, and at ±200 ppm its measure then averages the phase over the UI.
+On the 24 dB channel the mean ``|x_t|`` over the UI is 0.8 dB below its largest value
+(0.5 dB on the nominal channel, 0.5 dB at 32 dB; ``+TEST=magnitude_sweep`` of ``cdr_lr32``),
+and with the dead band of 2 the AGC leaves ACQUIRE 3 to 4 VGA steps above the code it holds
+in TRACK. The preset's levels are then too small for the signal, so at ``eye_thr`` 12 the
+eye centre reads 4.2 closed lanes at +0.5 dB (sweep, 32 lanes) against 0.8 at -1.0 dB, and
+no code reads ``W`` below 32 at any drift. In the traced top-level runs (``+trace_windows``):
+
+.. list-table:: Top-level ACQUIRE on the 24 dB LR channel with the tracking eye fields
+   :header-rows: 1
+
+   * - run
+     - ``vga_code`` in ACQUIRE
+     - ``closed`` per window
+     - slips per window
+     - ``f`` at FAIL (true ``f``)
+   * - ``lr160_seq_channel_lr_24db_p200_c64``
+     - 34
+     - 113 to 119
+     - 0
+     - -51,039 (-268,435)
+   * - ``lr160_seq_channel_lr_24db_m200_c0``
+     - 33
+     - 105 to 109
+     - 0 or 1
+     - -123,574 (+268,435)
+
+Three effects follow, each measured on the clock-recovery unit testbench at 160 lanes
+(``acquire_p200_sj`` and ``acquire_m200_sj`` with ``+pulse=dv/tests/cases/pulse_lr_24db.txt``
+and ``+channel_gain_db``; the bench's gain is that of ``vga_code`` 32, and the TRACK code of
+the top level corresponds to about -0.5 dB):
+
+* The eye opens only for one or two blocks at the edge of each pass, so the exit side of an
+  open run is taken from the same blocks as its entry side and every pass is judged an
+  excursion. With the aid and the ramp off (``+faid_step=0 +esc_step=0``) a replay of the
+  rule on the block trace counted the passes of the first 4,096 blocks below.
+* A window with no slip and ``closed > lock_eye_thr`` starts an escape ramp, and a ramp ends
+  only on an open block, so ramps applied to 9,218 of the 24,576 cycles at +0.5 dB and
+  +200 ppm and held ``F`` for those cycles.
+* Without slips only the integral path moves ``f``. The mean ``pd_sum`` over the UI is
+  negative on this channel, so the integral pulls ``f`` down at either sign of the offset.
+  At -200 ppm with the ramp off ``f`` ran to -5.5 codes per cycle instead of +4.1.
+
+.. list-table:: Passes judged as slips of the right side (wrong side) in 4,096 blocks, no aid
+   :header-rows: 1
+
+   * - bench gain, offset
+     - passes
+     - 12, 32, 56 (tracking)
+     - 14, 44, 52 (acquisition)
+   * - -1.0 dB, +200 ppm
+     - 102
+     - 102 (0)
+     - 79 (0)
+   * - -1.0 dB, -200 ppm
+     - 164
+     - 159 (0)
+     - 77 (0)
+   * - 0.0 dB, +200 ppm
+     - 120
+     - 28 (0)
+     - 100 (0)
+   * - 0.0 dB, -200 ppm
+     - 155
+     - 40 (0)
+     - 119 (0)
+   * - +0.5 dB, +200 ppm
+     - 122
+     - 0 (0)
+     - 58 (5)
+   * - +0.5 dB, -200 ppm
+     - 156
+     - 0 (0)
+     - 76 (12)
+   * - +1.0 dB, ±200 ppm
+     - 115, 162
+     - 0 (0)
+     - 1 (1) each
+
+No threshold of 12 to 24 and no ``eye_open`` and ``eye_closed`` of the grid we replayed
+(``eye_open`` 4 to 64 and ``eye_closed`` up to 40 above it) judged half of the passes from
+-1.0 to +1.0 dB. The acquisition values judge most passes from -1.0 to +0.5 dB, which
+covers the codes the AGC left in ACQUIRE. Raising ``eye_open`` costs the margin that keeps
+runs from opening on a false zero, which is why the tracking gear keeps 32.
+
+.. list-table:: Lock in the acquisition gear, 160 lanes, 0.1 UI of jitter, start codes 0 and 64
+   :header-rows: 1
+
+   * - bench gain
+     - tracking eye fields, +200 / -200 ppm
+     - acquisition eye fields, +200 / -200 ppm
+   * - -1.0 dB
+     - 4,113 / 5,137
+     - not run
+   * - +0.25 dB
+     - 21,521 to 23,569 / none
+     - 4,113 / 5,137
+   * - +0.5 dB
+     - none / none
+     - 9,233 and 11,281 / none, with 19 to 25 late and 35 to 41 early slips
+
+In the top-level runs the acquisition values let the loop classify slips in the AGC state
+already (11 and 12 in its window), so it came near the frequency, the AGC settled with the
+phase at the eye (``vga_code`` 31) and lock followed about 3,000 cycles into ACQUIRE.
+
+.. list-table:: Top-level bring-up with the acquisition eye fields in both gears
+   :header-rows: 1
+
+   * - run (``top_lr160``, ``+TEST=seq_channel``)
+     - ``SNAP_BRINGUP`` (cycles)
+     - ``vga_code`` in TRACK
+     - result
+   * - 24 dB, +200 ppm, code 64
+     - 21,856
+     - 30
+     - learning curve fails as in the 0 ppm run
+   * - 24 dB, -200 ppm, code 0
+     - 21,856
+     - 30
+     - learning curve fails as in the 0 ppm run
+   * - 24 dB, 0 ppm, code 0
+     - 19,808
+     - 30
+     - learning curve fails as before
+   * - 32 dB, +200 ppm, code 0 (``+faid_step=128``)
+     - 21,856
+     - 38
+     - learning curve fails as before
+
+The values were not tried alone in the tracking gear, because with them in both gears the
+32-lane unit tests on the nominal channel showed what tracking would lose. ``slip`` counted
+no slip for a push of one UI later and a late and an early slip for one UI earlier, and
+``escape`` locked at the eye from codes 3 and 5 without a ramp, through two to four slips
+judged on the false zero. ``acquire_0ppm``, ``acquire_p200ppm``, ``acquire_m200ppm``,
+``acquire_p300ppm`` and ``acquire_m300ppm`` passed (with ``+faid_step=128``), the slowest
+lock after 8,140 cycles (-300 ppm, code 32), and slips of the wrong side were counted in
+most runs. ``escape`` with a ramp from a false zero is therefore no longer what the
+acquisition gear does on the nominal channel, and its check that a ramp ran will fail. The
+SR channels, the 32 dB channel at -200 ppm and the nominal channel at the top level were
+not run with these values.
 
 Measured eye and detector under noise
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reset values of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` (12,
-32, 56 and 88 in LR, 16, 32, 48 and 88 in SR) come from the clock-recovery unit testbench
+The tracking preset's ``eye_thr``, ``eye_open`` and ``eye_closed`` and the reset value of
+``lock_eye_thr`` (12, 32, 56 and 88 in LR, 16, 32, 48 and 88 in SR) come from the clock-recovery unit testbench
 at 32 lanes (``+TEST=slip_stats`` with ``+block_trace``), locked at the eye centre in the
 tracking gear at 0 ppm, with white noise at the ADC input. Each run traced 30,000 blocks at
 the loop filter input (20,000 in SR at 4.0 codes rms). ``W`` is the eight-block sum of the
@@ -2275,7 +2427,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - the acquisition preset
    * - 30
      - GEAR
-     - [7:0] faid_step
+     - [7:0] faid_step, [15:8] eye_thr, [23:16] eye_open, [31:24] eye_closed
      - the acquisition preset
    * - 31
      - 
@@ -2310,8 +2462,8 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [0] cdr_manual, [14:8] manual_code, [19:16] ctle_code
      - 0, 0, 8
    * - 14
-     - [7:0] eye_thr, [15:8] eye_open, [23:16] eye_closed, [31:24] lock_eye_thr
-     - 12, 32, 56, 88 / 16, 32, 48, 88
+     - [23:0] reserved, [31:24] lock_eye_thr
+     - 0, 88
    * - 15
      - [3:0] lock_window, [5:4] lock_good, [15:8] lol_slips, [31:16] lock_pd_thr
      - 10, 1, 1, 128
@@ -2323,10 +2475,12 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 16384, 4
    * - 18, 19
      - acquisition gear preset, laid out as bank words 29 and 30
-     - kp 12, ki 21, pmax 64, faid_en 1, faid_step 255
+     - kp 12, ki 21, pmax 64, faid_en 1, faid_step 255, eye_thr 14, eye_open 44,
+       eye_closed 52 / the same with eye_thr 16, eye_open 32, eye_closed 48
    * - 20, 21
      - tracking gear preset, laid out as bank words 29 and 30
-     - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0
+     - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0, eye_thr 12, eye_open 32,
+       eye_closed 56 / the same with eye_thr 16, eye_open 32, eye_closed 48
    * - 22
      - [0] adapt_freeze, [11:8] mu_ffe, [15:12] mu_level, [19:16] mu_fb, [27:24] leak
      - 1, 8, 6, 8, 0
