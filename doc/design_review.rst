@@ -985,6 +985,319 @@ the specification first (Clocks and resets, Request handshake, Proof obligations
 wording of HS-11 to HS-14 was taken in. The cost table of HS-15 was not changed. The column
 "covered by" of both tables gives the tests and proofs of the RTL.
 
+Review of the acquisition revision
+----------------------------------
+
+We reviewed the proposal of the interface specification (Clock recovery, Acquisition from
+the preset) to move ``eye_thr``, ``eye_open`` and ``eye_closed`` into each gear preset, with
+14, 44 and 52 in the LR acquisition gear, before its RTL is written. We assumed the tracking
+gear's ``kp`` 12 and ``ki`` 21 of the parallel revision. The RTL has one set of eye fields
+in CTRL, so every run below applies the values it names to both gears, as the revision's own
+runs did. Runs are study runs of the clock-recovery unit testbench (``cdr_lr32`` and
+``cdr_lr160`` built by ``make``, seed 1, no noise), with the plusargs of the revision. No
+top-level run, no SR run and no run with noise was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - finding
+     - fix asked for
+     - test or run that must cover it
+   * - AQ-1
+     - high
+     - The acquisition values put the nominal channel's false zeros inside the eye
+       hysteresis, which is the case that CR-3 removed. At eye_thr 14 the false zeros read
+       about 6 closed lanes a block, so ``W`` sits near 49, between 44 and 52. With the aid
+       and the ramp off, the windows at the false zero 55 codes from the eye read ``closed``
+       94 to 98 with 11 to 21 slips each (0 slips and 116 to 118 with the tracking values).
+       An open run of 37 blocks formed there, with ``W`` down to 33 (worked case below).
+       With the aid on, these slips kick ``f`` by a quarter code per cycle either way, and
+       the kicks replace the escape ramp. ``escape`` locked from codes 3 and 5 with 12 and 9
+       slips at 32 lanes and 2 and 3 at 160 lanes, and no ramp ran, so the check that a ramp
+       ran fails at both lane counts.
+     - Choose acquisition fields, if any are kept, under the rule of CR-3, so that ``W``
+       at every LR false zero falls below ``eye_open`` with a probability of about 2e-6
+       a block. ``escape`` must pass unchanged.
+     - ``make test``: ``cdr_lr32_escape``, and ``escape`` of ``cdr_lr160`` (not in the
+       list), run with the acquisition values; ``+faid_step=0 +esc_step=0 +trace`` at the
+       false zeros for the window counts
+   * - AQ-2
+     - high
+     - The values do not cover the gain error they were chosen for. In the unit testbench on
+       the 24 dB channel (table below) the acquisition values lock within ``t_acq`` from
+       -1.5 to +0.25 dB of bench gain. At +0.5 dB, the ``vga_code`` 34 that the AGC left in
+       the traced top-level run, lock came after 9,233 and 11,281 cycles at +200 ppm and
+       not at -200 ppm. At +1.0 dB there was no lock at either sign, and at -200 ppm ``f``
+       ran to -6.10 codes per cycle, the wrong rail. The top-level runs pass only because
+       the frequency is pulled in during the AGC state. That depends on ``t_agc``, the
+       start code and the offset, and at ±300 ppm the aid needs about 25 slips, more than
+       the AGC state gave (11 and 12).
+     - Remove the cause instead (AQ-3). If the per-gear fields stay, cover the AGC
+       error of the drifting measure with margin at ±300 ppm.
+     - top level: ``seq_channel`` on the 24 dB channel at ±300 ppm, and at ±200 ppm with
+       ``t_agc`` 1,024, from codes 0 and 64; ``acquire_p200_sj`` and ``acquire_m200_sj``
+       of ``cdr_lr160`` on each LR channel from -1 to +1 dB of its TRACK gain
+   * - AQ-3
+     - high
+     - The cause can be removed without changing the acquisition rule. At each channel's
+       TRACK gain (24 dB at -0.5 dB of bench gain, 32 dB at +1.25 dB) the tracking values
+       in both gears locked at ±200 ppm from codes 0 and 64 within 4,113 cycles at +200
+       ppm and 5,137 at -200 ppm, on all three LR channels. A fixed offset of the AGC
+       target does not serve, because the same values failed 0.5 dB above the TRACK gain
+       on the 24 dB channel and 0.75 dB below it on the 32 dB channel. The AGC measure
+       must therefore be taken at the eye. The mean ``|x_t|`` over the UI is 0.54, 0.80 and 0.46 dB below its
+       largest value on the 28, 24 and 32 dB channels, and at the nominal channel's false
+       zeros (codes 3 to 5) it is 0.9 to 1.1 dB below, so an AGC state spent at a false
+       zero ends about 4 VGA steps high as well.
+     - Send the revision back for an AGC measure that does not depend on the phase, for
+       example by adding ``m`` to the window only for blocks whose closed count is small,
+       with ``m`` delayed to the detector stage, and by counting the added blocks so that
+       the mean stays a shift. Windows with no such block need a defined fallback, and
+       signal detect stays on the ungated measure. The cost is a delay of ``m`` by the
+       trim-to-detector latency, a comparator, a block counter and one CTRL field, and the
+       AGC slews slower while the phase drifts. An AGC step after lock alone does not
+       help, because ACQUIRE must lock at the drifting gain first.
+     - ``+TEST=magnitude_sweep`` of ``cdr_lr32`` on each channel, extended to the gated
+       measure; the two failing ``lr160_seq_channel_lr_24db_*`` runs and the rest of
+       ``*160_seq_channel_*`` with the eye fields unchanged; ``cdr_*_agc_up``,
+       ``cdr_*_agc_down`` and ``cdr_*_sigdet``
+   * - AQ-4
+     - high
+     - The acquisition gear misjudges a single slip. FFE and MLSE run in this gear, so
+       the guarantee of DR-14 is lost for the 16,384 cycles of FFE. ``slip`` of
+       ``cdr_lr32`` with the acquisition values counted no slip and kept lock for a push
+       of one UI later, although the output slipped one symbol, and counted a late and an
+       early slip for one UI earlier. The revision reports the same result, and the per-gear
+       split avoids it in TRACK only.
+     - Acquisition fields must count exactly one slip of the right direction for each
+       push, as the tracking values do, or the sequencer must shift to the tracking eye
+       fields at lock.
+     - ``make test``: ``cdr_lr32_slip``, ``cdr_lr160_slip``, ``cdr_lr32_slip_noise``, with
+       the push made in the acquisition gear
+   * - AQ-5
+     - medium
+     - ``lock_eye_thr`` stays shared while ``eye_thr`` changes with the gear, so the lock
+       and escape condition changes its meaning at every gear shift. At eye_thr 14 the LR
+       false zeros read 94 to 98 against 88, a margin of 6 to 10 sixteenths against 25 to
+       30 at 12. The sweep (T12 and T16 columns, interpolated) puts them at 91 to 98 at
+       -1 dB and 97 to 111 at +1 dB. With the AQ-1 slips as the only other guard, a
+       channel whose false zeros read slightly lower would lock on a false zero.
+     - If ``eye_thr`` becomes per gear, ``lock_eye_thr`` must be per gear too, with its
+       margin measured at every false zero of the LR channels, and the reasons given for
+       88 in Measured eye and detector under noise must be restated for 14.
+     - ``make sweep`` with a column at the acquisition ``eye_thr``; ``escape`` with
+       ``+faid_step=0 +esc_step=0 +trace``
+   * - AQ-6
+     - medium
+     - The register change moves software-visible fields and puts new ones into bits that
+       software could write as 0. ``eye_thr``, ``eye_open`` and ``eye_closed`` leave CTRL
+       word 14, so an old driver's writes there are silently ignored, and the header's
+       ``STG_CTRL_EYE_*`` macros and the word name go stale. Bank word 30 and CTRL words
+       19 and 21 were reserved above bit 7. The benches' ``write_gear``
+       (``dv/top/stg_top_env.svh``) writes word 30 as the aid step alone, and the in-service
+       GEAR commits of ``stg_top_tests_inservice.svh``, ``stg_top_tests.svh`` and
+       ``stg_top_tests_seq_exits.svh`` would then commit eye fields of 0. Nearly every lane
+       then reads closed, ``E`` can never open, the window's ``closed`` is near 256 and lock
+       falls after the commit, which is no longer hitless.
+     - Update the commit group table (GEAR contents), the sequencer commit text, the C
+       header and ``stg_regs_header_tb``, and ``write_gear``, and state that a write of
+       word 30 carries the eye fields. Software notes must say that the fields moved.
+     - ``make test``: ``regs_header``; the in-service GEAR commit tests and the error rate
+       across a GEAR commit, with the eye fields of both gears programmed
+   * - AQ-7
+     - medium
+     - Several figures of the revision are not those of the preset or of a passing test.
+       The 32-lane acquisitions and the 32 dB top-level run used ``+faid_step=128``, while
+       the preset is 255. The lock times at +0.25 dB come from ``acquire_*_sj`` runs that
+       failed their other checks (7 codes from the eye centre 51, 22 and 23 symbol errors),
+       and the tracking values fail there the same way. With 255 we measured the 32-lane
+       ±300 ppm acquisitions with the acquisition values passing, worst 7,116 cycles
+       (+300 ppm, code 96, 13 late and 10 early slips), against a worst of 4,079 and no
+       slip of the wrong side with the tracking values.
+     - Give each figure with the preset values, name the check that passed or failed, and
+       run the SR channels, the 32 dB channel at -200 ppm and the nominal channel at the
+       top level, which the revision left out.
+     - ``make test``: ``cdr_lr32_acquire_*``, ``*160_seq_channel_*``, ``*160_seq_bringup_*``
+   * - AQ-8
+     - low
+     - After a loss of signal in TRACK the AGC state runs with the tracking gear in the
+       working set, so the acquisition eye fields do not act before the AGC settles. If the
+       partner comes back at another frequency, the AGC measures with the phase drifting
+       and REACQUIRE starts from the gain error of AQ-2.
+     - Covered by the fix of AQ-3. With per-gear fields, test this path.
+     - ``lr160_seq_los_lr`` on the 24 dB channel with a step of the offset while the
+       signal is away
+   * - AQ-9
+     - low
+     - A gear shift now changes the eye fields on the flip block, and the note of the
+       slip-rule review that the gear flip leaves them alone no longer holds. For seven
+       blocks ``W`` mixes closed counts at eye_thr 12 and 14. The cases are in the table
+       below and hold, but the CR figure of about 6e-5 false slips for a commit that mixes
+       two thresholds now applies to every TRACK and REACQUIRE commit. The unit testbench
+       cannot give the two gears different eye fields, because ``tracking_set`` takes them
+       from the same plusargs.
+     - State the mixed sum in the specification and let the testbench give each gear its
+       own eye fields.
+     - ``cdr_lr160_track_gear`` and ``cdr_lr32_noise_hold_*_ser3e3`` with a TRACK commit
+       and a REACQUIRE commit under noise, per-gear fields in the testbench
+
+Worked case for AQ-1. Blocks are counted from the start of the loop at code 3 (55 codes from
+the eye), with the aid and the ramp off. ``c`` is at eye_thr 14, and ``pd_d`` is the ``pd_in``
+of the block four earlier.
+
+.. list-table:: Block trace at a false zero of the nominal LR channel, 32 lanes, values 14, 44, 52
+   :header-rows: 1
+
+   * - block
+     - ``c``
+     - ``W``
+     - ``E`` after
+     - ``pd_d``
+     - classifier
+   * - 325
+     - 5
+     - 42
+     - 1
+     - -97
+     - new open run
+   * - 350
+     - 6
+     - 40
+     - 1
+     - 94
+     - ``W`` below 44, snapshot taken
+   * - 351
+     - 5
+     - 43
+     - 1
+     - 175
+     - last block below 44, snapshot early (sum +269)
+   * - 362
+     - 8
+     - 53
+     - 0
+     - -259
+     - run ended, stored exit side early
+   * - 389 to 393
+     - 5 to 7
+     - 45 to 47
+     - 0
+     - 
+     - closed run, ``E`` holds
+   * - 394
+     - 3
+     - 42
+     - 1
+     - -202
+     - new open run, pending
+   * - 395
+     - 5
+     - 42
+     - 1
+     - 35
+     - entry sum -167, late, so an early slip is judged
+
+The phase never left the false zero, and this was one of 11 to 21 such slips per window.
+With the tracking values ``W`` stays near 58 there and no run opens.
+
+.. list-table:: The eye state on the first block of a gear shift, acquisition 14, 44, 52 and tracking 12, 32, 56
+   :header-rows: 1
+
+   * - shift
+     - state before
+     - after, with the fields of the new set
+   * - ACQUIRE or REACQUIRE to TRACK
+     - ``E`` = 1 with ``W`` up to 52, or ``E`` = 0 with ``W`` from 44
+     - both hold, because 32 <= ``W`` <= 56
+   * - TRACK to REACQUIRE
+     - ``E`` = 1 with ``W`` from 53 to 56
+     - ``E`` = 0, the open run ends on the flip block and a pending judgement uses its
+       entry sum so far
+   * - TRACK to REACQUIRE
+     - ``E`` = 0 with ``W`` from 32 to 43
+     - ``E`` = 1, a run opens on the flip block and is judged two blocks later
+
+At the eye under noise ``W`` stays at 33 or less at 3.2e-3, so neither band is reached at a
+TRACK commit. A REACQUIRE commit follows a loss of lock, and there an edge of the eye comes a
+few blocks earlier or later, with its side taken from the same detector sums.
+
+.. list-table:: Lock at 160 lanes with 0.1 UI of jitter, codes 0 and 64, cycles at +200 / -200 ppm
+   :header-rows: 1
+
+   * - channel, bench gain
+     - tracking values 12, 32, 56
+     - acquisition values 14, 44, 52
+   * - 24 dB, -2.0 dB
+     - 5,137 and 7,185 / 15,377 and none
+     - not run
+   * - 24 dB, -1.5 dB
+     - 4,113 / 5,137
+     - 5,137 and 4,113 / 5,137
+   * - 24 dB, -0.5 dB (TRACK gain)
+     - 4,113 / 5,137
+     - not run
+   * - 24 dB, 0.0 dB
+     - 5,137 and 6,161 / 8,209
+     - 4,113 / 5,137
+   * - 24 dB, +0.25 dB
+     - 23,569 and 21,521 / not run
+     - 4,113 / 5,137
+   * - 24 dB, +0.5 dB
+     - not run
+     - 9,233 and 11,281 / none
+   * - 24 dB, +1.0 dB
+     - not run
+     - none / none (``f`` at -6.10 at -200 ppm)
+   * - 28 dB, 0.0 dB (TRACK gain)
+     - 4,113 / 5,137
+     - not run
+   * - 28 dB, -1.0 dB
+     - 4,113 / 5,137
+     - 4,113 / 5,137 and 4,113
+   * - 28 dB, +1.0 dB
+     - 4,113 / 5,137
+     - 4,113 / 5,137
+   * - 32 dB, +0.5 dB
+     - 8,209 and 7,185 / none
+     - 5,137 / 7,185 and 6,161
+   * - 32 dB, +1.25 dB (TRACK gain)
+     - 4,113 / 5,137
+     - not run
+   * - 32 dB, +1.5 and +2.0 dB
+     - not run
+     - 4,113 / 4,113 to 5,137
+
+The runs are ``acquire_p200_sj`` and ``acquire_m200_sj`` of ``cdr_lr160`` with ``+pulse``,
+``+channel_gain_db`` and ``+eye_centre`` (51 at 24 dB, 55 at 32 dB). "None" means no lock
+within 24,576 cycles. Away from the nominal channel at its own gain the preset taps leave
+the lock point up to 11 codes from the eye with symbol errors, for both sets of values, so
+most of these runs fail the testbench's later checks. The entries give lock only.
+
+Checked and found to hold:
+
+* The revision's figures that we repeated agree with it. The magnitude sweep gave 0.80,
+  0.54 and 0.46 dB on the 24, 28 and 32 dB channels. The 24 dB runs at +0.25 and +0.5 dB
+  locked after the same cycle counts, and the tracking values at +0.25 dB locked after
+  21,521 and 23,569 cycles. ``slip`` and ``escape`` with the values in both gears failed
+  as it says.
+* The nominal channel with the acquisition values and the preset aid step locks at
+  ±300 ppm at 160 lanes, from 5,036 to 6,127 cycles, with 0 to 3 slips of the wrong side.
+* The new fields fit. Bank word 30 had bits 31 to 8 free, the widths are those of the CTRL
+  fields, ``lock_eye_thr`` keeps CTRL 14 [31:24], and the bank word 31 stays reserved. The
+  cost is about 170 flip-flops a lane (24 in each bank, 24 net in the shadow and 48 net in
+  each DSP set, which also holds the presets).
+* The gear-shift cases of the table above cannot create a slip at the eye.
+* SR keeps 16, 32 and 48 in both gears, so its acquisition is unchanged. It gains nothing
+  from the new fields and pays their cost.
+* The bring-up bound of 27,200 cycles does not change.
+
+The revision goes back to the designer. We ask for an AGC measure taken at the eye
+(AQ-3) with the eye fields left in CTRL at the tracking values, and for the channel runs of
+AQ-2 and AQ-7 on that design.
+
 Mutant table
 ------------
 
