@@ -1298,6 +1298,393 @@ The revision goes back to the designer. We ask for an AGC measure taken at the e
 (AQ-3) with the eye fields left in CTRL at the tracking values, and for the channel runs of
 AQ-2 and AQ-7 on that design.
 
+Revision of the AGC measure (draft)
+-----------------------------------
+
+We propose to take the AGC measure at the eye, as AQ-3 asks. The AGC adds a block's
+magnitude to a gated window only when the block before it read an open eye at the
+detector, and it steps on the ungated mean of today only when that mean alone is decisive
+or when the gate has let too little through. Signal detect keeps the ungated measure, the
+eye fields stay in CTRL at the tracking values, and no software-visible field moves. This
+section is a draft for review. The interface specification and the RTL are unchanged, and
+every figure below comes from a prototype of the rule on a copy of the RTL that is not part
+of this tree.
+
+Proposed rule
+~~~~~~~~~~~~~
+
+The text would go into the interface specification (Input trim), after the paragraph on the
+window mean:
+
+   The AGC measures at the eye. Block n enters the gated window when it is valid at the
+   trim output and block n - 1 is valid at the first register of the detector with a
+   closed count ``c`` below ``agc_gate`` (``c`` as in Eye runs and cycle slips, at the
+   ``eye_thr`` of the set of block n - 1). To meet that count, ``m`` is delayed by L - 8
+   cycles, where L is the loop latency (8 cycles in LR at 32 and 160 lanes, 9 at 16 lanes,
+   7 in SR). A gated window ends with its ``2^G``-th block, ``G = max(agc_window - 2, 0)``,
+   and its mean is ``min(255, Mg >> (G + 4))``, where ``Mg`` is the sum of ``m`` over its
+   blocks. On that cycle ``vga_code`` steps on the gated mean by the dead-band rule above.
+
+   The window of ``2^agc_window`` cycles runs as before and sets signal detect from its
+   ungated mean. It steps ``vga_code`` on that mean, and restarts the gated window, only on
+   a cycle that does not end a gated window and when one of these holds:
+
+   * ``agc_gate`` is 0;
+   * the mean is above ``agc_target + agc_deadband``;
+   * ``mean + (mean >> 3) + agc_deadband < agc_target``;
+   * it is the fourth window to end since the last step of either kind.
+
+   ``agc_gate`` and the other AGC fields are read from the set of the block at the trim
+   output on each cycle, as ``agc_window`` is today, and a step needs ``agc_en`` and
+   ``agc_run`` as before. The gated sum, its count and the count of windows since the
+   last step reset to 0.
+
+``agc_gate`` takes CTRL word 9 [15:12], which is reserved today, with a reset value of 4 in
+both variants. With 0 the AGC is exactly that of today, so a driver that writes the word
+with the reserved bits at 0 keeps today's AGC rather than a broken one.
+
+We gate on the block before because a block's own count depends on its own symbols. At the
+eye, a block with more outer symbols reads more lanes beyond ``eye_thr`` and has a larger
+``m``, so gating a block on its own count biased the mean low (table below). The block
+before was sampled one cycle earlier, at most 6 codes of phase away at ±300 ppm and 160
+lanes, and its symbols are not those of the block.
+
+The threshold 4 is a compromise. At ``c < 2`` only 0.6 % of the UI passed on the 24 dB
+channel at +0.5 dB, and ``c < 6`` or ``c < 8`` take in the edges of the eye, which cost
+0.1 to 0.3 dB more on the 24 dB channel.
+
+The gated window is a quarter of the cycle window because at 160 lanes and ±200 ppm the
+phase crosses the UI in about 31 cycles and 6 % to 26 % of the blocks pass on the 24 dB
+channel, so a gated window of 64 blocks would take 250 to 1,050 cycles. With 16 blocks
+(256 samples) a gated step comes every 60 to 270 cycles while the phase drifts, against
+every 64 cycles today.
+
+The fallback conditions have these reasons:
+
+* A high ungated mean is decisive, because on every channel we measured the mean over the
+  UI lies below the eye's.
+* A low ungated mean is decisive once it is more than 1/8 (1.02 dB) below the band, which
+  covers the bias of the LR channels (up to 0.62 dB against the eye) and of the nominal LR
+  false zeros (0.9 to 1.1 dB against the peak).
+* The fourth idle window keeps the AGC converging when no block passes, for example when
+  the preset's levels do not fit the gain, at a quarter of today's slew near the target.
+
+Cases
+~~~~~
+
+* AGC state with the phase drifting at ±200 and ±300 ppm: the gated blocks come from the
+  passes of the eye and the ungated windows mostly do not step. The gated runs below took
+  16 to 107 gated steps and 1 to 6 fallback steps in the 2,048 cycles.
+* AGC state at a false zero: no block passes, so the AGC steps only on the fallback. With
+  the escape ramp and the aid off (``+esc_step=0 +faid_step=0``) at code 5 of the nominal
+  LR channel the AGC went from 32 to 33 with 8 fallback steps, against 34 with the ungated
+  measure. At code 3 the gated run left the false zero during the AGC state, ended at 32
+  and locked after 1,042 cycles, while the ungated run stayed there at 35. With the
+  preset's ramp and aid the loop left both false zeros during the AGC state, and the AGC
+  ended at 34 ungated and 32 gated. The gate slows the error of a false zero but does not
+  remove it.
+* TRACK: at the eye nearly every block passes (94 % to 100 % at each channel's TRACK
+  gain), so the gated mean is the eye's own mean and the AGC steps every 16 cycles instead
+  of every 64.
+* After a loss of signal: a block of zero samples reads every lane beyond ``eye_thr``
+  (the inner levels are 24 in LR and 32 in SR), so no block passes while the signal is
+  away. A gated window left partly full at the loss would be finished with the first
+  blocks of the new signal. We suggest restarting the gated sum at the loss-of-signal event. This was not
+  prototyped or run.
+
+Worked case
+~~~~~~~~~~~
+
+The 24 dB LR channel at 32 lanes and +1,000 ppm, which is the drift per cycle of +200 ppm
+at 160 lanes (4.1 codes a cycle), ``vga_code`` 31, cycles counted from the start of the AGC
+state. ``c`` is that of the block before, and ``m / 16`` is the block's mean magnitude.
+
+.. list-table:: Gated window of the AGC with a drifting phase
+   :header-rows: 1
+
+   * - cycle
+     - ``c`` of the block before
+     - ``m / 16``
+     - gated blocks after
+     - event
+   * - 1,000 to 1,005
+     - 0 to 3
+     - 12.5 to 32.1
+     - 7 to 12
+     - a pass of the eye
+   * - 1,006 to 1,009
+     - 4 to 6
+     - 26.3 to 30.4
+     - 12
+     - the edge of the eye, not taken
+   * - 1,010
+     - 2
+     - 32.6
+     - 13
+     - one block taken at the edge
+   * - 1,011 to 1,048
+     - 4 to 12
+     - 14.0 to 30.3
+     - 13
+     - the rest of the UI, not taken
+   * - 1,049 to 1,051
+     - 3
+     - 20.4 to 27.1
+     - 16
+     - the next pass, the gated window ends on 1,051 and steps nothing (mean in the band)
+   * - 1,054
+     - 4
+     - 22.9
+     - 1
+     - the cycle window ends, no fallback (a gated step came 3 cycles before)
+   * - 1,055 to 1,063
+     - 0 to 3
+     - 18.0 to 30.9
+     - 2 to 10
+     - the next pass fills the new gated window
+
+Measurements
+~~~~~~~~~~~~
+
+The prototype builds ``cdr_lr32`` and ``cdr_sr32`` of ``make`` with the rule above, reads
+``agc_gate`` from a plusarg in place of the CTRL field and leaves out the trim checker,
+whose AGC assertions state today's rule. Its clock-recovery testbench has two study tests
+that this tree does not have: ``magnitude_gate_sweep``, the magnitude sweep with the mean of
+the gated blocks, and ``agc_drift``, which runs 2,048 cycles of AGC with the loop running
+in the acquisition gear from a start code (the AGC state), then looks for lock within
+24,576 cycles with the gain held (ACQUIRE), then runs the AGC for 4,096 cycles at lock. The
+bench compares the tag of the delayed magnitude with the tag of the detector's first
+register on every block. No run had a mismatch, but the tags differ only around the one
+flip of each run, so this checks the delay on a few blocks only. The commands were:
+
+.. code-block:: text
+
+   Vstg_cdr_tb +TEST=magnitude_gate_sweep +pulse=dv/tests/cases/pulse_lr_24db.txt +channel_gain_db=-0.5 +eye_centre=51
+   Vstg_cdr_tb +TEST=agc_drift +pulse=dv/tests/cases/pulse_lr_24db.txt +eye_centre=51 +agc_target=22 +ppm=200 +start_code=0 +agc_gate=4
+
+.. list-table:: Mean over the UI against the eye centre, dB, 32 lanes, eye_thr 12 (LR) and 16 (SR), gate ``c < 4``
+   :header-rows: 1
+
+   * - channel, bench gain
+     - ungated
+     - gate on the block's own count
+     - gate on the block before
+     - share of the UI gated, at the eye
+   * - LR 24 dB, -0.5 dB (TRACK gain)
+     - -0.62
+     - -0.41
+     - -0.24
+     - 0.26, 0.96
+   * - LR 24 dB, +0.5 dB
+     - -0.62
+     - -0.83
+     - -0.25
+     - 0.06, 0.15
+   * - LR nominal, 0.0 dB
+     - -0.35
+     - -0.10
+     - -0.02
+     - 0.34, 1.00
+   * - LR 32 dB, +1.25 dB
+     - -0.33
+     - -0.34
+     - -0.12
+     - 0.21, 0.94
+   * - SR nominal, 0.0 dB
+     - -1.12
+     - -0.44
+     - -0.42
+     - 0.42, 1.00
+
+The same sweeps put the mean over the UI 0.84, 0.59 and 0.42 dB below its largest value on
+the 24 dB, nominal and 32 dB channels, which agrees with the 0.80, 0.54 and 0.46 dB of the
+review. The eye centre lies 0.22, 0.24 and 0.09 dB below the largest value, so the error
+that matters, against the eye, is 0.62, 0.35 and 0.33 dB. The gate leaves 0.24 dB of it on
+the 24 dB channel, because blocks near the edge of the eye still pass.
+
+The closed-loop runs used 0.1 UI of sinusoidal jitter, an AGC target of 22 (LR) and 25
+(SR), the eye-centre mean of each nominal channel at ``vga_code`` 32, and start codes 0 and
+64 at ±200 ppm, 0 at ±300 ppm. The rows at ±1,000 and ±1,500 ppm give the drift per cycle of
+±200 and ±300 ppm at 160 lanes (0 and 64 at +1,000 and -1,000 ppm, 0 at ±1,500 ppm), which
+the frequency integrator still spans at 32 lanes. The ungated rows are the same prototype
+with ``agc_gate`` 0, which is today's AGC.
+
+.. list-table:: ``vga_code`` after the AGC state, lock in ACQUIRE, and ``vga_code`` after 4,096 cycles at lock, 32 lanes
+   :header-rows: 1
+
+   * - channel, offsets
+     - ungated: AGC state, locked, worst lock, at lock
+     - gated: AGC state, locked, worst lock, at lock
+   * - LR 24 dB, ±200 and ±300 ppm
+     - 31 to 32, 6 of 6, 5,138, 30 to 31
+     - 29 to 31, 6 of 6, 3,090, 28 to 29
+   * - LR 24 dB, ±1,000 and ±1,500 ppm
+     - 32 to 33, 2 of 6, 7,186, 30 to 31
+     - 30 to 32, 6 of 6, 4,114, 29 to 30
+   * - LR nominal, ±200 and ±300 ppm
+     - 33 to 34, 6 of 6, 2,066, 33 to 34
+     - 31 to 32, 6 of 6, 2,066, 32 to 33
+   * - LR nominal, ±1,000 and ±1,500 ppm
+     - 33, 6 of 6, 3,090, 33
+     - 32 to 33, 6 of 6, 3,090, 32 to 33
+   * - LR 32 dB, ±200 and ±300 ppm
+     - 36 to 38, 6 of 6, 3,090, 36 to 38
+     - 36 to 38, 6 of 6, 4,114, 37 to 39
+   * - LR 32 dB, ±1,000 and ±1,500 ppm
+     - 36 to 38, 6 of 6, 4,114, 36 to 38
+     - 36 to 38, 6 of 6, 4,114, 37 to 38
+   * - SR nominal, ±200 and ±300 ppm
+     - 35 to 36, 6 of 6, 2,065, 34 to 35
+     - 33 to 34, 6 of 6, 2,065, 33 to 34
+   * - SR 9 dB, ±200 and ±300 ppm
+     - 29 to 33, 6 of 6, 9,233, 29 to 30
+     - 27 to 30, 6 of 6, 3,089, 28 to 30
+   * - SR 15 dB, ±200 and ±300 ppm
+     - 39 to 40, 6 of 6, 2,065, 39 to 40
+     - 38 to 40, 6 of 6, 2,065, 38 to 39
+   * - SR, each channel at +1,000 ppm (code 0) and -1,000 ppm (code 64)
+     - 5 of 6 within 3,089, SR 9 dB at +1,000 ppm after 13,329
+     - 6 of 6 within 3,089
+
+On the LR channels the gated AGC state ends at most one code above the code that the
+ungated AGC holds at lock, and up to two codes below the ungated AGC state on the 24 dB and
+nominal channels. On the SR channels it ends up to two codes lower than the ungated AGC
+state, and one run on the 9 dB channel at -1,000 ppm ended at 32 in both. On the 24 dB LR
+channel at the drift of 160 lanes the ungated AGC state lost 4 of 6 acquisitions (no lock
+within 24,576 cycles) and the gated one none. The 32 dB channel gains nothing, because its
+eye lies close to the largest mean. The codes at lock show that the dead band of 2 around
+a target of 22 spans about 8 VGA steps (2 dB), so the code at lock keeps the side from which
+the AGC came.
+
+The AGC unit tests of the prototype, gate 4, 32 lanes (``cdr_lr32`` and ``cdr_sr32``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - ungated
+     - gated
+   * - ``agc_up``, expected codes 47 to 51 (LR) and 46 to 50 (SR)
+     - 50 (LR), 49 (SR), pass
+     - 49 (LR), 49 (SR), pass
+   * - ``agc_down``, expected codes 12 to 24 (LR) and 12 to 23 (SR)
+     - 22 (LR), 21 (SR), pass
+     - 22 (LR), 21 (SR), pass
+   * - ``sigdet``
+     - pass
+     - pass
+
+Without the decisive ungated steps (the fourth idle window alone) ``agc_up`` reached only
+47 in LR and SR, at the edge of its range, because the preset's levels do not fit a target
+of 36 and no block passes. That is why the rule keeps them.
+
+Cost
+~~~~
+
+.. list-table:: Flip-flops per lane, LR at 32 and 160 lanes
+   :header-rows: 1
+
+   * - part
+     - flip-flops
+   * - delay of ``m`` (12 bits) and its valid, 8 stages
+     - 104
+   * - gated sum (25 bits, up to 2^13 blocks of 12 bits) and count (14 bits)
+     - 39
+   * - windows since the last step
+     - 2
+   * - ``agc_gate`` in the APB shadow, the two-flop synchronizer and the two DSP sets
+     - 20
+   * - total
+     - about 165
+
+The logic adds a 5-bit compare, an 8-bit compare pair on the gated mean, a 10-bit adder and
+compare for the low decisive step, and a 25-bit adder. SR needs one stage less (about 152).
+No divide is needed because the gated window has a power-of-two length in blocks. We did
+not synthesize it.
+
+Top level at 160 lanes
+~~~~~~~~~~~~~~~~~~~~~~
+
+We built ``top_lr160`` from the prototype and ran the LR channel runs of ``make test``
+(``lr160_seq_channel_lr_24db_*`` and ``lr160_seq_channel_lr_32db_*``, seed 1, no noise)
+with ``+agc_gate=4`` added. This build had the fourth idle window as its only fallback,
+without the two decisive conditions, because they were added after it started.
+
+.. list-table:: Top-level bring-up with the gated AGC, ``top_lr160``, ``+TEST=seq_channel``
+   :header-rows: 1
+
+   * - run
+     - ``SNAP_BRINGUP`` (cycles)
+     - ``vga_code`` in TRACK
+     - PRBS31 in TRACK
+     - learning curve, converged after the flip (budget 16,384)
+   * - 24 dB, +200 ppm, code 64
+     - 21,856
+     - 30
+     - 0 errors in 160,000 symbols
+     - fails, 24,064
+   * - 24 dB, -200 ppm, code 0
+     - 21,856
+     - 29
+     - 0 errors
+     - fails, 23,808
+   * - 24 dB, 0 ppm, code 0
+     - 19,040
+     - 28
+     - 0 errors
+     - fails, not converged
+   * - 32 dB, 0 ppm, code 64
+     - 19,040
+     - 38
+     - 0 errors
+     - fails, 23,040
+   * - 32 dB, +200 ppm, code 0
+     - 21,856
+     - 38
+     - 0 errors
+     - fails, 22,784
+   * - 32 dB, -200 ppm, code 64
+     - 21,856
+     - 39
+     - 0 errors
+     - fails, 22,528
+
+Both 24 dB runs at ±200 ppm, which end in FAIL after ``t_acq`` today, reached TRACK within
+the bound of 27,200 cycles. The learning curve fails as it does today in the runs of
+these channels that reach TRACK, which are listed as known failures for it. Every run also
+fails the comparison with the reference model from cycle 1,200 on (``vga_code``), because
+the model keeps today's AGC, and five of the six fail the snapshot check that follows from it. The
+same build with ``+agc_gate=0`` ran ``lr160_seq_channel_lr_24db_p200_c64`` as today: the
+model agreed on all 11,823 cycles and ACQUIRE ended in FAIL. The trace of
+``+trace_windows`` prints the model's ``vga_code``, so the code at the end of the AGC state
+is not known from these runs.
+
+Not run
+~~~~~~~
+
+* The SR top level, the nominal LR channel at the top level, ``cdr_lr160`` and
+  ``cdr_sr160``.
+* Any run with noise, a loss of signal, a ``t_agc`` of 1,024 or another seed.
+* The trim checker and the reference model were not changed, and no formal check or
+  synthesis was made.
+
+Open points for the reviewer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* In TRACK the AGC steps four times as often as today. We expect no harm from it, because
+  each step still needs the mean outside the dead band, but the error rate across AGC steps
+  in TRACK was not measured.
+* The gate threshold is in closed lanes at ``eye_thr``, so it depends on the preset levels
+  fitting the gain. On the 32 dB channel at the reset gain few blocks pass, and the AGC
+  gets there through the fallback.
+* The low decisive step uses 1/8 of the mean, which is below the 1.12 dB bias of the SR
+  nominal channel. The SR runs passed with it, but a margin of 1/4 would be safer at the
+  cost of slew near the target.
+* A gated window that spans a loss of signal mixes old and new blocks. We suggest
+  restarting it on the loss-of-signal event.
+* The residual of 0.24 dB on the 24 dB channel is about one VGA step. The dead band, not
+  the gate, now decides where the AGC ends, and it spans 2 dB at the present target.
+
 Mutant table
 ------------
 
