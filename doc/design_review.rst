@@ -1605,59 +1605,47 @@ not synthesize it.
 Top level at 160 lanes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-We built ``top_lr160`` from the prototype and ran the LR channel runs of ``make test``
-(``lr160_seq_channel_lr_24db_*`` and ``lr160_seq_channel_lr_32db_*``, seed 1, no noise)
-with ``+agc_gate=4`` added. This build had the fourth idle window as its only fallback,
-without the two decisive conditions, because they were added after it started.
+We built ``top_lr160`` from the prototype twice and ran the LR channel runs of
+``make test`` (``lr160_seq_channel_lr_24db_*`` and ``lr160_seq_channel_lr_32db_*``, seed 1,
+no noise) with ``+agc_gate=4`` added. The first build had the fourth idle window as its
+only fallback, and the second the full rule above. The second build also prints
+``vga_code`` when ``agc_run`` falls, which gives the code at the end of the AGC state.
 
 .. list-table:: Top-level bring-up with the gated AGC, ``top_lr160``, ``+TEST=seq_channel``
    :header-rows: 1
 
    * - run
-     - ``SNAP_BRINGUP`` (cycles)
-     - ``vga_code`` in TRACK
-     - PRBS31 in TRACK
-     - learning curve, converged after the flip (budget 16,384)
+     - idle window only: ``SNAP_BRINGUP``, ``vga_code`` in TRACK
+     - full rule: ``vga_code`` after the AGC state, ``SNAP_BRINGUP``, ``vga_code`` in TRACK
    * - 24 dB, +200 ppm, code 64
-     - 21,856
-     - 30
-     - 0 errors in 160,000 symbols
-     - fails, 24,064
+     - 21,856, 30
+     - 31, 23,904, 30
    * - 24 dB, -200 ppm, code 0
-     - 21,856
-     - 29
-     - 0 errors
-     - fails, 23,808
+     - 21,856, 29
+     - 31, 22,880, 28
    * - 24 dB, 0 ppm, code 0
-     - 19,040
-     - 28
-     - 0 errors
-     - fails, not converged
+     - 19,040, 28
+     - 28, 19,040, 28
    * - 32 dB, 0 ppm, code 64
-     - 19,040
-     - 38
-     - 0 errors
-     - fails, 23,040
+     - 19,040, 38
+     - 37, 19,040, 38
    * - 32 dB, +200 ppm, code 0
-     - 21,856
-     - 38
-     - 0 errors
-     - fails, 22,784
+     - 21,856, 38
+     - 38, 20,832, 39
    * - 32 dB, -200 ppm, code 64
-     - 21,856
-     - 39
-     - 0 errors
-     - fails, 22,528
+     - 21,856, 39
+     - 38, 20,832, 38
 
-Both 24 dB runs at ±200 ppm, which end in FAIL after ``t_acq`` today, reached TRACK within
-the bound of 27,200 cycles. The learning curve fails as it does today in the runs of
-these channels that reach TRACK, which are listed as known failures for it. Every run also
-fails the comparison with the reference model from cycle 1,200 on (``vga_code``), because
-the model keeps today's AGC, and five of the six fail the snapshot check that follows from it. The
-same build with ``+agc_gate=0`` ran ``lr160_seq_channel_lr_24db_p200_c64`` as today: the
-model agreed on all 11,823 cycles and ACQUIRE ended in FAIL. The trace of
-``+trace_windows`` prints the model's ``vga_code``, so the code at the end of the AGC state
-is not known from these runs.
+In the second build the AGC state started from ``vga_code`` 37 in every run, which the AGC
+reached in IDLE with no signal. Every run reached TRACK within the bound of 27,200 cycles, including both
+24 dB runs at ±200 ppm, which end in FAIL after ``t_acq`` today, and PRBS31 in TRACK was
+error-free (160,000 symbols a run). The learning curve fails in every run, as it does
+today in the runs of these channels that reach TRACK, which are listed as known failures
+for it. Every run also fails the comparison with the reference model from the first step
+that differs (cycle 1,200 to 3,273), because the model keeps today's AGC, and most fail
+the snapshot check that follows from it. The first build with ``+agc_gate=0`` ran
+``lr160_seq_channel_lr_24db_p200_c64`` as today: the model agreed on all 11,823 cycles and
+ACQUIRE ended in FAIL.
 
 Not run
 ~~~~~~~
