@@ -1102,6 +1102,694 @@ Expected: the second START is answered by an acknowledge raised for it. Seen: it
 by the refusal of the START that the APB reset of step 22 forgot, and the DSP side never sees
 it.
 
+Review of the acquisition revision
+----------------------------------
+
+We reviewed a proposal for the interface specification (Clock recovery, a section
+"Acquisition from the preset" that the verdict below kept out of the specification) to move ``eye_thr``, ``eye_open`` and ``eye_closed`` into each gear preset, with
+14, 44 and 52 in the LR acquisition gear, before its RTL is written. We assumed the tracking
+gear's ``kp`` 12 and ``ki`` 21 of the parallel revision. The RTL has one set of eye fields
+in CTRL, so every run below applies the values it names to both gears, as the revision's own
+runs did. Runs are study runs of the clock-recovery unit testbench (``cdr_lr32`` and
+``cdr_lr160`` built by ``make``, seed 1, no noise), with the plusargs of the revision. No
+top-level run, no SR run and no run with noise was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - finding
+     - fix asked for
+     - test or run that must cover it
+   * - AQ-1
+     - high
+     - The acquisition values put the nominal channel's false zeros inside the eye
+       hysteresis, which is the case that CR-3 removed. At eye_thr 14 the false zeros read
+       about 6 closed lanes a block, so ``W`` sits near 49, between 44 and 52. With the aid
+       and the ramp off, the windows at the false zero 55 codes from the eye read ``closed``
+       94 to 98 with 11 to 21 slips each (0 slips and 116 to 118 with the tracking values).
+       An open run of 37 blocks formed there, with ``W`` down to 33 (worked case below).
+       With the aid on, these slips kick ``f`` by a quarter code per cycle either way, and
+       the kicks replace the escape ramp. ``escape`` locked from codes 3 and 5 with 12 and 9
+       slips at 32 lanes and 2 and 3 at 160 lanes, and no ramp ran, so the check that a ramp
+       ran fails at both lane counts.
+     - Choose acquisition fields, if any are kept, under the rule of CR-3, so that ``W``
+       at every LR false zero falls below ``eye_open`` with a probability of about 2e-6
+       a block. ``escape`` must pass unchanged.
+     - ``make test``: ``cdr_lr32_escape``, and ``escape`` of ``cdr_lr160`` (not in the
+       list), run with the acquisition values; ``+faid_step=0 +esc_step=0 +trace`` at the
+       false zeros for the window counts
+   * - AQ-2
+     - high
+     - The values do not cover the gain error they were chosen for. In the unit testbench on
+       the 24 dB channel (table below) the acquisition values lock within ``t_acq`` from
+       -1.5 to +0.25 dB of bench gain. At +0.5 dB, the ``vga_code`` 34 that the AGC left in
+       the traced top-level run, lock came after 9,233 and 11,281 cycles at +200 ppm and
+       not at -200 ppm. At +1.0 dB there was no lock at either sign, and at -200 ppm ``f``
+       ran to -6.10 codes per cycle, the wrong rail. The top-level runs pass only because
+       the frequency is pulled in during the AGC state. That depends on ``t_agc``, the
+       start code and the offset, and at ±300 ppm the aid needs about 25 slips, more than
+       the AGC state gave (11 and 12).
+     - Remove the cause instead (AQ-3). If the per-gear fields stay, cover the AGC
+       error of the drifting measure with margin at ±300 ppm.
+     - top level: ``seq_channel`` on the 24 dB channel at ±300 ppm, and at ±200 ppm with
+       ``t_agc`` 1,024, from codes 0 and 64; ``acquire_p200_sj`` and ``acquire_m200_sj``
+       of ``cdr_lr160`` on each LR channel from -1 to +1 dB of its TRACK gain
+   * - AQ-3
+     - high
+     - The cause can be removed without changing the acquisition rule. At each channel's
+       TRACK gain (24 dB at -0.5 dB of bench gain, 32 dB at +1.25 dB) the tracking values
+       in both gears locked at ±200 ppm from codes 0 and 64 within 4,113 cycles at +200
+       ppm and 5,137 at -200 ppm, on all three LR channels. A fixed offset of the AGC
+       target does not serve, because the same values failed 0.5 dB above the TRACK gain
+       on the 24 dB channel and 0.75 dB below it on the 32 dB channel. The AGC measure
+       must therefore be taken at the eye. The mean ``|x_t|`` over the UI is 0.54, 0.80 and 0.46 dB below its
+       largest value on the 28, 24 and 32 dB channels, and at the nominal channel's false
+       zeros (codes 3 to 5) it is 0.9 to 1.1 dB below, so an AGC state spent at a false
+       zero ends about 4 VGA steps high as well.
+     - Send the revision back for an AGC measure that does not depend on the phase, for
+       example by adding ``m`` to the window only for blocks whose closed count is small,
+       with ``m`` delayed to the detector stage, and by counting the added blocks so that
+       the mean stays a shift. Windows with no such block need a defined fallback, and
+       signal detect stays on the ungated measure. The cost is a delay of ``m`` by the
+       trim-to-detector latency, a comparator, a block counter and one CTRL field, and the
+       AGC slews slower while the phase drifts. An AGC step after lock alone does not
+       help, because ACQUIRE must lock at the drifting gain first.
+     - ``+TEST=magnitude_sweep`` of ``cdr_lr32`` on each channel, extended to the gated
+       measure; the two failing ``lr160_seq_channel_lr_24db_*`` runs and the rest of
+       ``*160_seq_channel_*`` with the eye fields unchanged; ``cdr_*_agc_up``,
+       ``cdr_*_agc_down`` and ``cdr_*_sigdet``
+   * - AQ-4
+     - high
+     - The acquisition gear misjudges a single slip. FFE and MLSE run in this gear, so
+       the guarantee of DR-14 is lost for the 16,384 cycles of FFE. ``slip`` of
+       ``cdr_lr32`` with the acquisition values counted no slip and kept lock for a push
+       of one UI later, although the output slipped one symbol, and counted a late and an
+       early slip for one UI earlier. The revision reports the same result, and the per-gear
+       split avoids it in TRACK only.
+     - Acquisition fields must count exactly one slip of the right direction for each
+       push, as the tracking values do, or the sequencer must shift to the tracking eye
+       fields at lock.
+     - ``make test``: ``cdr_lr32_slip``, ``cdr_lr160_slip``, ``cdr_lr32_slip_noise``, with
+       the push made in the acquisition gear
+   * - AQ-5
+     - medium
+     - ``lock_eye_thr`` stays shared while ``eye_thr`` changes with the gear, so the lock
+       and escape condition changes its meaning at every gear shift. At eye_thr 14 the LR
+       false zeros read 94 to 98 against 88, a margin of 6 to 10 sixteenths against 25 to
+       30 at 12. The sweep (T12 and T16 columns, interpolated) puts them at 91 to 98 at
+       -1 dB and 97 to 111 at +1 dB. With the AQ-1 slips as the only other guard, a
+       channel whose false zeros read slightly lower would lock on a false zero.
+     - If ``eye_thr`` becomes per gear, ``lock_eye_thr`` must be per gear too, with its
+       margin measured at every false zero of the LR channels, and the reasons given for
+       88 in Measured eye and detector under noise must be restated for 14.
+     - ``make sweep`` with a column at the acquisition ``eye_thr``; ``escape`` with
+       ``+faid_step=0 +esc_step=0 +trace``
+   * - AQ-6
+     - medium
+     - The register change moves software-visible fields and puts new ones into bits that
+       software could write as 0. ``eye_thr``, ``eye_open`` and ``eye_closed`` leave CTRL
+       word 14, so an old driver's writes there are silently ignored, and the header's
+       ``STG_CTRL_EYE_*`` macros and the word name go stale. Bank word 30 and CTRL words
+       19 and 21 were reserved above bit 7. The benches' ``write_gear``
+       (``dv/top/stg_top_env.svh``) writes word 30 as the aid step alone, and the in-service
+       GEAR commits of ``stg_top_tests_inservice.svh``, ``stg_top_tests.svh`` and
+       ``stg_top_tests_seq_exits.svh`` would then commit eye fields of 0. Nearly every lane
+       then reads closed, ``E`` can never open, the window's ``closed`` is near 256 and lock
+       falls after the commit, which is no longer hitless.
+     - Update the commit group table (GEAR contents), the sequencer commit text, the C
+       header and ``stg_regs_header_tb``, and ``write_gear``, and state that a write of
+       word 30 carries the eye fields. Software notes must say that the fields moved.
+     - ``make test``: ``regs_header``; the in-service GEAR commit tests and the error rate
+       across a GEAR commit, with the eye fields of both gears programmed
+   * - AQ-7
+     - medium
+     - Several figures of the revision are not those of the preset or of a passing test.
+       The 32-lane acquisitions and the 32 dB top-level run used ``+faid_step=128``, while
+       the preset is 255. The lock times at +0.25 dB come from ``acquire_*_sj`` runs that
+       failed their other checks (7 codes from the eye centre 51, 22 and 23 symbol errors),
+       and the tracking values fail there the same way. With 255 we measured the 32-lane
+       ±300 ppm acquisitions with the acquisition values passing, worst 7,116 cycles
+       (+300 ppm, code 96, 13 late and 10 early slips), against a worst of 4,079 and no
+       slip of the wrong side with the tracking values.
+     - Give each figure with the preset values, name the check that passed or failed, and
+       run the SR channels, the 32 dB channel at -200 ppm and the nominal channel at the
+       top level, which the revision left out.
+     - ``make test``: ``cdr_lr32_acquire_*``, ``*160_seq_channel_*``, ``*160_seq_bringup_*``
+   * - AQ-8
+     - low
+     - After a loss of signal in TRACK the AGC state runs with the tracking gear in the
+       working set, so the acquisition eye fields do not act before the AGC settles. If the
+       partner comes back at another frequency, the AGC measures with the phase drifting
+       and REACQUIRE starts from the gain error of AQ-2.
+     - Covered by the fix of AQ-3. With per-gear fields, test this path.
+     - ``lr160_seq_los_lr`` on the 24 dB channel with a step of the offset while the
+       signal is away
+   * - AQ-9
+     - low
+     - A gear shift now changes the eye fields on the flip block, and the note of the
+       slip-rule review that the gear flip leaves them alone no longer holds. For seven
+       blocks ``W`` mixes closed counts at eye_thr 12 and 14. The cases are in the table
+       below and hold, but the CR figure of about 6e-5 false slips for a commit that mixes
+       two thresholds now applies to every TRACK and REACQUIRE commit. The unit testbench
+       cannot give the two gears different eye fields, because ``tracking_set`` takes them
+       from the same plusargs.
+     - State the mixed sum in the specification and let the testbench give each gear its
+       own eye fields.
+     - ``cdr_lr160_track_gear`` and ``cdr_lr32_noise_hold_*_ser3e3`` with a TRACK commit
+       and a REACQUIRE commit under noise, per-gear fields in the testbench
+
+Worked case for AQ-1. Blocks are counted from the start of the loop at code 3 (55 codes from
+the eye), with the aid and the ramp off. ``c`` is at eye_thr 14, and ``pd_d`` is the ``pd_in``
+of the block four earlier.
+
+.. list-table:: Block trace at a false zero of the nominal LR channel, 32 lanes, values 14, 44, 52
+   :header-rows: 1
+
+   * - block
+     - ``c``
+     - ``W``
+     - ``E`` after
+     - ``pd_d``
+     - classifier
+   * - 325
+     - 5
+     - 42
+     - 1
+     - -97
+     - new open run
+   * - 350
+     - 6
+     - 40
+     - 1
+     - 94
+     - ``W`` below 44, snapshot taken
+   * - 351
+     - 5
+     - 43
+     - 1
+     - 175
+     - last block below 44, snapshot early (sum +269)
+   * - 362
+     - 8
+     - 53
+     - 0
+     - -259
+     - run ended, stored exit side early
+   * - 389 to 393
+     - 5 to 7
+     - 45 to 47
+     - 0
+     - 
+     - closed run, ``E`` holds
+   * - 394
+     - 3
+     - 42
+     - 1
+     - -202
+     - new open run, pending
+   * - 395
+     - 5
+     - 42
+     - 1
+     - 35
+     - entry sum -167, late, so an early slip is judged
+
+The phase never left the false zero, and this was one of 11 to 21 such slips per window.
+With the tracking values ``W`` stays near 58 there and no run opens.
+
+.. list-table:: The eye state on the first block of a gear shift, acquisition 14, 44, 52 and tracking 12, 32, 56
+   :header-rows: 1
+
+   * - shift
+     - state before
+     - after, with the fields of the new set
+   * - ACQUIRE or REACQUIRE to TRACK
+     - ``E`` = 1 with ``W`` up to 52, or ``E`` = 0 with ``W`` from 44
+     - both hold, because 32 <= ``W`` <= 56
+   * - TRACK to REACQUIRE
+     - ``E`` = 1 with ``W`` from 53 to 56
+     - ``E`` = 0, the open run ends on the flip block and a pending judgement uses its
+       entry sum so far
+   * - TRACK to REACQUIRE
+     - ``E`` = 0 with ``W`` from 32 to 43
+     - ``E`` = 1, a run opens on the flip block and is judged two blocks later
+
+At the eye under noise ``W`` stays at 33 or less at 3.2e-3, so neither band is reached at a
+TRACK commit. A REACQUIRE commit follows a loss of lock, and there an edge of the eye comes a
+few blocks earlier or later, with its side taken from the same detector sums.
+
+.. list-table:: Lock at 160 lanes with 0.1 UI of jitter, codes 0 and 64, cycles at +200 / -200 ppm
+   :header-rows: 1
+
+   * - channel, bench gain
+     - tracking values 12, 32, 56
+     - acquisition values 14, 44, 52
+   * - 24 dB, -2.0 dB
+     - 5,137 and 7,185 / 15,377 and none
+     - not run
+   * - 24 dB, -1.5 dB
+     - 4,113 / 5,137
+     - 5,137 and 4,113 / 5,137
+   * - 24 dB, -0.5 dB (TRACK gain)
+     - 4,113 / 5,137
+     - not run
+   * - 24 dB, 0.0 dB
+     - 5,137 and 6,161 / 8,209
+     - 4,113 / 5,137
+   * - 24 dB, +0.25 dB
+     - 23,569 and 21,521 / not run
+     - 4,113 / 5,137
+   * - 24 dB, +0.5 dB
+     - not run
+     - 9,233 and 11,281 / none
+   * - 24 dB, +1.0 dB
+     - not run
+     - none / none (``f`` at -6.10 at -200 ppm)
+   * - 28 dB, 0.0 dB (TRACK gain)
+     - 4,113 / 5,137
+     - not run
+   * - 28 dB, -1.0 dB
+     - 4,113 / 5,137
+     - 4,113 / 5,137 and 4,113
+   * - 28 dB, +1.0 dB
+     - 4,113 / 5,137
+     - 4,113 / 5,137
+   * - 32 dB, +0.5 dB
+     - 8,209 and 7,185 / none
+     - 5,137 / 7,185 and 6,161
+   * - 32 dB, +1.25 dB (TRACK gain)
+     - 4,113 / 5,137
+     - not run
+   * - 32 dB, +1.5 and +2.0 dB
+     - not run
+     - 4,113 / 4,113 to 5,137
+
+The runs are ``acquire_p200_sj`` and ``acquire_m200_sj`` of ``cdr_lr160`` with ``+pulse``,
+``+channel_gain_db`` and ``+eye_centre`` (51 at 24 dB, 55 at 32 dB). "None" means no lock
+within 24,576 cycles. Away from the nominal channel at its own gain the preset taps leave
+the lock point up to 11 codes from the eye with symbol errors, for both sets of values, so
+most of these runs fail the testbench's later checks. The entries give lock only.
+
+Checked and found to hold:
+
+* The revision's figures that we repeated agree with it. The magnitude sweep gave 0.80,
+  0.54 and 0.46 dB on the 24, 28 and 32 dB channels. The 24 dB runs at +0.25 and +0.5 dB
+  locked after the same cycle counts, and the tracking values at +0.25 dB locked after
+  21,521 and 23,569 cycles. ``slip`` and ``escape`` with the values in both gears failed
+  as it says.
+* The nominal channel with the acquisition values and the preset aid step locks at
+  ±300 ppm at 160 lanes, from 5,036 to 6,127 cycles, with 0 to 3 slips of the wrong side.
+* The new fields fit. Bank word 30 had bits 31 to 8 free, the widths are those of the CTRL
+  fields, ``lock_eye_thr`` keeps CTRL 14 [31:24], and the bank word 31 stays reserved. The
+  cost is about 170 flip-flops a lane (24 in each bank, 24 net in the shadow and 48 net in
+  each DSP set, which also holds the presets).
+* The gear-shift cases of the table above cannot create a slip at the eye.
+* SR keeps 16, 32 and 48 in both gears, so its acquisition is unchanged. It gains nothing
+  from the new fields and pays their cost.
+* The bring-up bound of 27,200 cycles does not change.
+
+The revision goes back to the designer. We ask for an AGC measure taken at the eye
+(AQ-3) with the eye fields left in CTRL at the tracking values, and for the channel runs of
+AQ-2 and AQ-7 on that design.
+
+Revision of the AGC measure (draft)
+-----------------------------------
+
+We propose to take the AGC measure at the eye, as AQ-3 asks. The AGC adds a block's
+magnitude to a gated window only when the block before it read an open eye at the
+detector, and it steps on the ungated mean of today only when that mean alone is decisive
+or when the gate has let too little through. Signal detect keeps the ungated measure, the
+eye fields stay in CTRL at the tracking values, and no software-visible field moves. This
+section is a draft for review. The interface specification and the RTL are unchanged, and
+every figure below comes from a prototype of the rule on a copy of the RTL that is not part
+of this tree.
+
+Proposed rule
+~~~~~~~~~~~~~
+
+The text would go into the interface specification (Input trim), after the paragraph on the
+window mean:
+
+   The AGC measures at the eye. Block n enters the gated window when it is valid at the
+   trim output and block n - 1 is valid at the first register of the detector with a
+   closed count ``c`` below ``agc_gate`` (``c`` as in Eye runs and cycle slips, at the
+   ``eye_thr`` of the set of block n - 1). To meet that count, ``m`` is delayed by L - 8
+   cycles, where L is the loop latency (8 cycles in LR at 32 and 160 lanes, 9 at 16 lanes,
+   7 in SR). A gated window ends with its ``2^G``-th block, ``G = max(agc_window - 2, 0)``,
+   and its mean is ``min(255, Mg >> (G + 4))``, where ``Mg`` is the sum of ``m`` over its
+   blocks. On that cycle ``vga_code`` steps on the gated mean by the dead-band rule above.
+
+   The window of ``2^agc_window`` cycles runs as before and sets signal detect from its
+   ungated mean. It steps ``vga_code`` on that mean, and restarts the gated window, only on
+   a cycle that does not end a gated window and when one of these holds:
+
+   * ``agc_gate`` is 0;
+   * the mean is above ``agc_target + agc_deadband``;
+   * ``mean + (mean >> 3) + agc_deadband < agc_target``;
+   * it is the fourth window to end since the last step of either kind.
+
+   ``agc_gate`` and the other AGC fields are read from the set of the block at the trim
+   output on each cycle, as ``agc_window`` is today, and a step needs ``agc_en`` and
+   ``agc_run`` as before. The gated sum, its count and the count of windows since the
+   last step reset to 0.
+
+``agc_gate`` takes CTRL word 9 [15:12], which is reserved today, with a reset value of 4 in
+both variants. With 0 the AGC is exactly that of today, so a driver that writes the word
+with the reserved bits at 0 keeps today's AGC rather than a broken one.
+
+We gate on the block before because a block's own count depends on its own symbols. At the
+eye, a block with more outer symbols reads more lanes beyond ``eye_thr`` and has a larger
+``m``, so gating a block on its own count biased the mean low (table below). The block
+before was sampled one cycle earlier, at most 6 codes of phase away at ±300 ppm and 160
+lanes, and its symbols are not those of the block.
+
+The threshold 4 is a compromise. At ``c < 2`` only 0.6 % of the UI passed on the 24 dB
+channel at +0.5 dB, and ``c < 6`` or ``c < 8`` take in the edges of the eye, which cost
+0.1 to 0.3 dB more on the 24 dB channel.
+
+The gated window is a quarter of the cycle window because at 160 lanes and ±200 ppm the
+phase crosses the UI in about 31 cycles and 6 % to 26 % of the blocks pass on the 24 dB
+channel, so a gated window of 64 blocks would take 250 to 1,050 cycles. With 16 blocks
+(256 samples) a gated step comes every 60 to 270 cycles while the phase drifts, against
+every 64 cycles today.
+
+The fallback conditions have these reasons:
+
+* A high ungated mean is decisive, because on every channel we measured the mean over the
+  UI lies below the eye's.
+* A low ungated mean is decisive once it is more than 1/8 (1.02 dB) below the band, which
+  covers the bias of the LR channels (up to 0.62 dB against the eye) and of the nominal LR
+  false zeros (0.9 to 1.1 dB against the peak).
+* The fourth idle window keeps the AGC converging when no block passes, for example when
+  the preset's levels do not fit the gain, at a quarter of today's slew near the target.
+
+Cases
+~~~~~
+
+* AGC state with the phase drifting at ±200 and ±300 ppm: the gated blocks come from the
+  passes of the eye and the ungated windows mostly do not step. The gated runs below took
+  16 to 107 gated steps and 1 to 6 fallback steps in the 2,048 cycles.
+* AGC state at a false zero: no block passes, so the AGC steps only on the fallback. With
+  the escape ramp and the aid off (``+esc_step=0 +faid_step=0``) at code 5 of the nominal
+  LR channel the AGC went from 32 to 33 with 8 fallback steps, against 34 with the ungated
+  measure. At code 3 the gated run left the false zero during the AGC state, ended at 32
+  and locked after 1,042 cycles, while the ungated run stayed there at 35. With the
+  preset's ramp and aid the loop left both false zeros during the AGC state, and the AGC
+  ended at 34 ungated and 32 gated. The gate slows the error of a false zero but does not
+  remove it.
+* TRACK: at the eye nearly every block passes (94 % to 100 % at each channel's TRACK
+  gain), so the gated mean is the eye's own mean and the AGC steps every 16 cycles instead
+  of every 64.
+* After a loss of signal: a block of zero samples reads every lane beyond ``eye_thr``
+  (the inner levels are 24 in LR and 32 in SR), so no block passes while the signal is
+  away. A gated window left partly full at the loss would be finished with the first
+  blocks of the new signal. We suggest restarting the gated sum at the loss-of-signal event. This was not
+  prototyped or run.
+
+Worked case
+~~~~~~~~~~~
+
+The 24 dB LR channel at 32 lanes and +1,000 ppm, which is the drift per cycle of +200 ppm
+at 160 lanes (4.1 codes a cycle), ``vga_code`` 31, cycles counted from the start of the AGC
+state. ``c`` is that of the block before, and ``m / 16`` is the block's mean magnitude.
+
+.. list-table:: Gated window of the AGC with a drifting phase
+   :header-rows: 1
+
+   * - cycle
+     - ``c`` of the block before
+     - ``m / 16``
+     - gated blocks after
+     - event
+   * - 1,000 to 1,005
+     - 0 to 3
+     - 12.5 to 32.1
+     - 7 to 12
+     - a pass of the eye
+   * - 1,006 to 1,009
+     - 4 to 6
+     - 26.3 to 30.4
+     - 12
+     - the edge of the eye, not taken
+   * - 1,010
+     - 2
+     - 32.6
+     - 13
+     - one block taken at the edge
+   * - 1,011 to 1,048
+     - 4 to 12
+     - 14.0 to 30.3
+     - 13
+     - the rest of the UI, not taken
+   * - 1,049 to 1,051
+     - 3
+     - 20.4 to 27.1
+     - 16
+     - the next pass, the gated window ends on 1,051 and steps nothing (mean in the band)
+   * - 1,054
+     - 4
+     - 22.9
+     - 1
+     - the cycle window ends, no fallback (a gated step came 3 cycles before)
+   * - 1,055 to 1,063
+     - 0 to 3
+     - 18.0 to 30.9
+     - 2 to 10
+     - the next pass fills the new gated window
+
+Measurements
+~~~~~~~~~~~~
+
+The prototype builds ``cdr_lr32`` and ``cdr_sr32`` of ``make`` with the rule above, reads
+``agc_gate`` from a plusarg in place of the CTRL field and leaves out the trim checker,
+whose AGC assertions state today's rule. Its clock-recovery testbench has two study tests
+that this tree does not have: ``magnitude_gate_sweep``, the magnitude sweep with the mean of
+the gated blocks, and ``agc_drift``, which runs 2,048 cycles of AGC with the loop running
+in the acquisition gear from a start code (the AGC state), then looks for lock within
+24,576 cycles with the gain held (ACQUIRE), then runs the AGC for 4,096 cycles at lock. The
+bench compares the tag of the delayed magnitude with the tag of the detector's first
+register on every block. No run had a mismatch, but the tags differ only around the one
+flip of each run, so this checks the delay on a few blocks only. The commands were:
+
+.. code-block:: text
+
+   Vstg_cdr_tb +TEST=magnitude_gate_sweep +pulse=dv/tests/cases/pulse_lr_24db.txt +channel_gain_db=-0.5 +eye_centre=51
+   Vstg_cdr_tb +TEST=agc_drift +pulse=dv/tests/cases/pulse_lr_24db.txt +eye_centre=51 +agc_target=22 +ppm=200 +start_code=0 +agc_gate=4
+
+.. list-table:: Mean over the UI against the eye centre, dB, 32 lanes, eye_thr 12 (LR) and 16 (SR), gate ``c < 4``
+   :header-rows: 1
+
+   * - channel, bench gain
+     - ungated
+     - gate on the block's own count
+     - gate on the block before
+     - share of the UI gated, at the eye
+   * - LR 24 dB, -0.5 dB (TRACK gain)
+     - -0.62
+     - -0.41
+     - -0.24
+     - 0.26, 0.96
+   * - LR 24 dB, +0.5 dB
+     - -0.62
+     - -0.83
+     - -0.25
+     - 0.06, 0.15
+   * - LR nominal, 0.0 dB
+     - -0.35
+     - -0.10
+     - -0.02
+     - 0.34, 1.00
+   * - LR 32 dB, +1.25 dB
+     - -0.33
+     - -0.34
+     - -0.12
+     - 0.21, 0.94
+   * - SR nominal, 0.0 dB
+     - -1.12
+     - -0.44
+     - -0.42
+     - 0.42, 1.00
+
+The same sweeps put the mean over the UI 0.84, 0.59 and 0.42 dB below its largest value on
+the 24 dB, nominal and 32 dB channels, which agrees with the 0.80, 0.54 and 0.46 dB of the
+review. The eye centre lies 0.22, 0.24 and 0.09 dB below the largest value, so the error
+that matters, against the eye, is 0.62, 0.35 and 0.33 dB. The gate leaves 0.24 dB of it on
+the 24 dB channel, because blocks near the edge of the eye still pass.
+
+The closed-loop runs used 0.1 UI of sinusoidal jitter, an AGC target of 22 (LR) and 25
+(SR), the eye-centre mean of each nominal channel at ``vga_code`` 32, and start codes 0 and
+64 at ±200 ppm, 0 at ±300 ppm. The rows at ±1,000 and ±1,500 ppm give the drift per cycle of
+±200 and ±300 ppm at 160 lanes (0 and 64 at +1,000 and -1,000 ppm, 0 at ±1,500 ppm), which
+the frequency integrator still spans at 32 lanes. The ungated rows are the same prototype
+with ``agc_gate`` 0, which is today's AGC.
+
+.. list-table:: ``vga_code`` after the AGC state, lock in ACQUIRE, and ``vga_code`` after 4,096 cycles at lock, 32 lanes
+   :header-rows: 1
+
+   * - channel, offsets
+     - ungated: AGC state, locked, worst lock, at lock
+     - gated: AGC state, locked, worst lock, at lock
+   * - LR 24 dB, ±200 and ±300 ppm
+     - 31 to 32, 6 of 6, 5,138, 30 to 31
+     - 29 to 31, 6 of 6, 3,090, 28 to 29
+   * - LR 24 dB, ±1,000 and ±1,500 ppm
+     - 32 to 33, 2 of 6, 7,186, 30 to 31
+     - 30 to 32, 6 of 6, 4,114, 29 to 30
+   * - LR nominal, ±200 and ±300 ppm
+     - 33 to 34, 6 of 6, 2,066, 33 to 34
+     - 31 to 32, 6 of 6, 2,066, 32 to 33
+   * - LR nominal, ±1,000 and ±1,500 ppm
+     - 33, 6 of 6, 3,090, 33
+     - 32 to 33, 6 of 6, 3,090, 32 to 33
+   * - LR 32 dB, ±200 and ±300 ppm
+     - 36 to 38, 6 of 6, 3,090, 36 to 38
+     - 36 to 38, 6 of 6, 4,114, 37 to 39
+   * - LR 32 dB, ±1,000 and ±1,500 ppm
+     - 36 to 38, 6 of 6, 4,114, 36 to 38
+     - 36 to 38, 6 of 6, 4,114, 37 to 38
+   * - SR nominal, ±200 and ±300 ppm
+     - 35 to 36, 6 of 6, 2,065, 34 to 35
+     - 33 to 34, 6 of 6, 2,065, 33 to 34
+   * - SR 9 dB, ±200 and ±300 ppm
+     - 29 to 33, 6 of 6, 9,233, 29 to 30
+     - 27 to 30, 6 of 6, 3,089, 28 to 30
+   * - SR 15 dB, ±200 and ±300 ppm
+     - 39 to 40, 6 of 6, 2,065, 39 to 40
+     - 38 to 40, 6 of 6, 2,065, 38 to 39
+   * - SR, each channel at +1,000 ppm (code 0) and -1,000 ppm (code 64)
+     - 5 of 6 within 3,089, SR 9 dB at +1,000 ppm after 13,329
+     - 6 of 6 within 3,089
+
+On the LR channels the gated AGC state ends at most one code above the code that the
+ungated AGC holds at lock, and up to two codes below the ungated AGC state on the 24 dB and
+nominal channels. On the SR channels it ends up to two codes lower than the ungated AGC
+state, and one run on the 9 dB channel at -1,000 ppm ended at 32 in both. On the 24 dB LR
+channel at the drift of 160 lanes the ungated AGC state lost 4 of 6 acquisitions (no lock
+within 24,576 cycles) and the gated one none. The 32 dB channel gains nothing, because its
+eye lies close to the largest mean. The codes at lock show that the dead band of 2 around
+a target of 22 spans about 8 VGA steps (2 dB), so the code at lock keeps the side from which
+the AGC came.
+
+The AGC unit tests of the prototype, gate 4, 32 lanes (``cdr_lr32`` and ``cdr_sr32``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - ungated
+     - gated
+   * - ``agc_up``, expected codes 47 to 51 (LR) and 46 to 50 (SR)
+     - 50 (LR), 49 (SR), pass
+     - 49 (LR), 49 (SR), pass
+   * - ``agc_down``, expected codes 12 to 24 (LR) and 12 to 23 (SR)
+     - 22 (LR), 21 (SR), pass
+     - 22 (LR), 21 (SR), pass
+   * - ``sigdet``
+     - pass
+     - pass
+
+Without the decisive ungated steps (the fourth idle window alone) ``agc_up`` reached only
+47 in LR and SR, at the edge of its range, because the preset's levels do not fit a target
+of 36 and no block passes. That is why the rule keeps them.
+
+Cost
+~~~~
+
+.. list-table:: Flip-flops per lane, LR at 32 and 160 lanes
+   :header-rows: 1
+
+   * - part
+     - flip-flops
+   * - delay of ``m`` (12 bits) and its valid, 8 stages
+     - 104
+   * - gated sum (25 bits, up to 2^13 blocks of 12 bits) and count (14 bits)
+     - 39
+   * - windows since the last step
+     - 2
+   * - ``agc_gate`` in the APB shadow, the two-flop synchronizer and the two DSP sets
+     - 20
+   * - total
+     - about 165
+
+The logic adds a 5-bit compare, an 8-bit compare pair on the gated mean, a 10-bit adder and
+compare for the low decisive step, and a 25-bit adder. SR needs one stage less (about 152).
+No divide is needed because the gated window has a power-of-two length in blocks. We did
+not synthesize it.
+
+Top level at 160 lanes
+~~~~~~~~~~~~~~~~~~~~~~
+
+We built ``top_lr160`` from the prototype twice and ran the LR channel runs of
+``make test`` (``lr160_seq_channel_lr_24db_*`` and ``lr160_seq_channel_lr_32db_*``, seed 1,
+no noise) with ``+agc_gate=4`` added. The first build had the fourth idle window as its
+only fallback, and the second the full rule above. The second build also prints
+``vga_code`` when ``agc_run`` falls, which gives the code at the end of the AGC state.
+
+.. list-table:: Top-level bring-up with the gated AGC, ``top_lr160``, ``+TEST=seq_channel``
+   :header-rows: 1
+
+   * - run
+     - idle window only: ``SNAP_BRINGUP``, ``vga_code`` in TRACK
+     - full rule: ``vga_code`` after the AGC state, ``SNAP_BRINGUP``, ``vga_code`` in TRACK
+   * - 24 dB, +200 ppm, code 64
+     - 21,856, 30
+     - 31, 23,904, 30
+   * - 24 dB, -200 ppm, code 0
+     - 21,856, 29
+     - 31, 22,880, 28
+   * - 24 dB, 0 ppm, code 0
+     - 19,040, 28
+     - 28, 19,040, 28
+   * - 32 dB, 0 ppm, code 64
+     - 19,040, 38
+     - 37, 19,040, 38
+   * - 32 dB, +200 ppm, code 0
+     - 21,856, 38
+     - 38, 20,832, 39
+   * - 32 dB, -200 ppm, code 64
+     - 21,856, 39
+     - 38, 20,832, 38
+
+In the second build the AGC state started from ``vga_code`` 37 in every run, which the AGC
+reached in IDLE with no signal. Every run reached TRACK within the bound of 27,200 cycles, including both
+24 dB runs at ±200 ppm, which end in FAIL after ``t_acq`` today, and PRBS31 in TRACK was
+error-free (160,000 symbols a run). The learning curve fails in every run, as it does
+today in the runs of these channels that reach TRACK, which are listed as known failures
+for it. Every run also fails the comparison with the reference model from the first step
+that differs (cycle 1,200 to 3,273), because the model keeps today's AGC, and most fail
+the snapshot check that follows from it. The first build with ``+agc_gate=0`` ran
+``lr160_seq_channel_lr_24db_p200_c64`` as today: the model agreed on all 11,823 cycles and
+ACQUIRE ended in FAIL.
+
+Not run
+~~~~~~~
+
+* The SR top level, the nominal LR channel at the top level, ``cdr_lr160`` and
+  ``cdr_sr160``.
+* Any run with noise, a loss of signal, a ``t_agc`` of 1,024 or another seed.
+* The trim checker and the reference model were not changed, and no formal check or
+  synthesis was made.
+
+Open points for the reviewer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* In TRACK the AGC steps four times as often as today. We expect no harm from it, because
+  each step still needs the mean outside the dead band, but the error rate across AGC steps
+  in TRACK was not measured.
+* The gate threshold is in closed lanes at ``eye_thr``, so it depends on the preset levels
+  fitting the gain. On the 32 dB channel at the reset gain few blocks pass, and the AGC
+  gets there through the fallback.
+* The low decisive step uses 1/8 of the mean, which is below the 1.12 dB bias of the SR
+  nominal channel. The SR runs passed with it, but a margin of 1/4 would be safer at the
+  cost of slew near the target.
+* A gated window that spans a loss of signal mixes old and new blocks. We suggest
+  restarting it on the loss-of-signal event.
+* The residual of 0.24 dB on the 24 dB channel is about one VGA step. The dead band, not
+  the gate, now decides where the AGC ends, and it spans 2 dB at the present target.
+
 Mutant table
 ------------
 
