@@ -1790,6 +1790,510 @@ Open points for the reviewer
 * The residual of 0.24 dB on the 24 dB channel is about one VGA step. The dead band, not
   the gate, now decides where the AGC ends, and it spans 2 dB at the present target.
 
+Revision of the flag handshake for HS-17 (draft)
+------------------------------------------------
+
+A revision of the in-reset flag handshakes of the specification (Clocks and resets) was
+written against the two counterexamples of HS-17. Its text stays out of the specification
+until its RTL is built, so the specification and the RTL of this tree keep the single
+raise. After each of its resets a side raises its flag
+twice, and only the seen that answers the second raise ends the handshake. The first raise
+absorbs a seen raised for a flag of an earlier reset. The revision touches In-reset flag
+handshakes, Request handshake, Outcome of a request under resets, Latency bounds, Cost,
+Proof obligations and Reset cases worked by hand. The findings below were hit while it was
+designed and have not been reviewed. No RTL of the repository has changed, so nothing below
+is covered by a test or a proof of the repository.
+
+The rule was tried on a scratch prototype outside the repository, which adds the round
+bit to the flag states of stg_apb_regs and stg_commit_ctrl and changes nothing else. Its
+``regs_cdc`` runs, against the same tasks on this tree:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - run
+     - single raise (this tree)
+     - two raises (prototype)
+   * - ``regs_cdc_answers_bmc``, every answer property, depth 40
+     - FAIL, no stale acknowledge at step 36
+     - PASS
+   * - the served answer alone, ``abc bmc3``, depth 52
+     - FAIL at step 48
+     - not run alone, covered by the next row
+   * - every answer property, ``abc bmc3``, depth 56
+     - not run (fails at step 36)
+     - PASS
+   * - ``regs_cdc_safety`` (PDR)
+     - PASS
+     - PASS
+   * - ``regs_cdc_answers`` (PDR, 180 s)
+     - TIMEOUT
+     - TIMEOUT
+   * - ``regs_cdc_cover``, depth 30
+     - PASS
+     - FAIL, the refusal and the service after a DSP reset are unreached
+   * - ``regs_cdc_cover``, depth 44
+     - not run
+     - PASS, the last point reached at step 40
+   * - ``regs_cdc_cover_long``, ``regs_cdc_progress``
+     - as in the README
+     - not run
+
+The first and second tables of Reset cases worked by hand replay the inputs of the two
+counterexamples on the prototype in a scratch simulation. The other tables were simulated
+the same way on the 5 ns and 3 ns grid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - HS-18
+     - high
+     - The fix suggested with HS-17, a seen that echoes a parity bit of the flag, cannot
+       tell the flags of two resets apart. The flag state is reset with its side, so the
+       bit starts at the same value after every reset, and a seen raised for the flag of
+       the previous reset echoes the same bit.
+     - Raise the flag twice. Samples taken before a reset can set at most three levels of
+       the seen after it, and the flag state needs four to reach DONE.
+     - the answer runs of the prototype above; own flag answered is stated but not written
+   * - HS-19
+     - high
+     - The DSP flag state takes stale seens as well. In the 49-step trace it reaches DONE at
+       steps 12 and 25 on an S raised for the flag of the previous DSP reset, which makes
+       the DSP side ready in time to refuse the forgotten START. A fix of the APB flag
+       alone leaves the DSP side open to the HS-3 case, in which a refusal meant for an old
+       request answers a new one.
+     - Both flag states raise their flag twice.
+     - the second table of Reset cases worked by hand
+   * - HS-20
+     - medium
+     - The second raise lengthens every recovery. The rows of Latency bounds grow by
+       8 Td + 8 Tp, the bound of a flipped commit draining across an APB reset from 175 ns
+       to 240 ns, and the cover points of a refusal and of a service after a DSP reset need
+       40 steps in place of 30.
+     - The bounds are given again. The progress task must take them (``READY_BOUND`` of
+       (48 + 19) R steps) and the cover task a depth above 40.
+     - not run; the recovery bounds were worked by hand only
+   * - HS-21
+     - low
+     - Between the two raises of the APB flag the DSP side is ready again, because its
+       ready rule sees the synchronized flag low and its seen low.
+     - None. No request can be raised before the APB flag state is DONE, and the
+       receivers found every request low before the seen that ended FLUSH rose.
+     - the APB reset tables of Reset cases worked by hand show the ready bit rise and fall
+
+Open points:
+
+* The argument for own flag answered counts samples of the other side's synchronizer and
+  seen register. It holds for the two-flop synchronizer with a first stage that resolves at
+  most one edge late. A synchronizer of n stages leaves up to n + 1 levels set before the
+  reset, so it needs floor((n + 1) / 2) + 1 raises, two for ``SYNC_STAGES`` = 2 and three
+  for 3 or 4. A metastable delay longer than one edge is outside the proof model and not
+  covered.
+* The observer of own flag answered carries a fresh bit through both synchronizers of a
+  flag, so it must follow the late first stage of the proof's synchronizer model. It has
+  not been written, and PDR may need it as a lemma before ``regs_cdc_answers`` decides.
+* A third raise would not be needed by the argument, but no proof shows that two are
+  enough. Only the bounded runs of the prototype and the hand argument support it.
+* The step table of HS-17 above comes from an earlier run. The run of
+  ``make build/formal/regs_cdc_answers_bmc.status`` on this tree fails at the same step 36
+  along a different sequence (no APB reset at step 9), and the revised case uses that trace.
+* The phase table gives the recovery of the APB rows other than the first only by
+  reference, and the case of a DSP reset during the APB flag handshake with a late
+  ``dsp_ready`` (HS-5) was not worked again. The window of HS-5 still exists, and a request
+  raised in it is refused.
+* Cost: two flip-flops per lane and no synchronizer, counted by hand. The
+  ``make regs-cdc-cost`` figures do not change, because the flag states are not among the
+  modules it counts.
+
+Review of the flag handshake revision for HS-17
+-----------------------------------------------
+
+We reviewed the revision of the in-reset flag handshakes (Clocks and resets, and the draft
+section above) before its RTL is written. The RTL of the repository is unchanged. To get
+numbers we built the revision into a scratch copy of the repository kept outside it. The
+copy gives the flag states of stg_apb_regs and stg_commit_ctrl the round bit of the flag
+state table. FLUSH and RAISED end when the synchronized seen is 1, the round bit is set
+there, and the ready bit takes the old round bit. The ``regs_cdc`` harness of the copy also
+carries the observer of fresh samples that Proof obligations asks for, own flag answered
+for both flags, and the cover points named below. Clocks and resets are free, and every
+synchronizer is the proof model whose first stage may resolve one edge late. Nothing of the
+copy is committed, so no run below is a result of the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 16 40
+
+   * - run on the scratch copy
+     - engine
+     - result
+   * - own flag answered, both flags, single raise (the RTL of this tree)
+     - ``abc pdr``
+     - FAIL at step 13, the DSP flag state enters DONE on a seen raised for the flag of
+       its previous reset (HS-19)
+   * - own flag answered, both flags, two raises
+     - ``abc pdr``
+     - PASS in 9 s
+   * - cover points of the revision, depth 50
+     - ``smtbmc yices``
+     - all 12 reached by step 33 (below)
+   * - ``regs_cdc_safety``
+     - ``abc pdr``
+     - PASS in 11 s
+   * - ``regs_cdc_answers_bmc``, every answer property, depth 40
+     - ``abc bmc3``
+     - PASS in 19 s
+   * - every answer property with own flag answered assumed on both sides
+     - ``abc pdr``
+     - undecided, stopped after 500 s at frame 35
+   * - every answer property, depth 66
+     - ``abc bmc3``
+     - PASS in 593 s
+
+The cover points of the revision were reached at these steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 80 20
+
+   * - cover point
+     - step
+   * - FLUSH ended by a seen that is not fresh, on each side
+     - 12
+   * - RAISED entered on a low of ``apb_rst_seen`` set by a sample taken before the last
+       APB reset
+     - 15
+   * - FLUSH ended by a fresh seen (APB flag)
+     - 17
+   * - DONE on each side, and DONE on a seen raised for the FLUSH flag on each side
+     - 19
+   * - the APB flag state in DONE with two DSP resets since the last APB reset, and the
+       DSP flag state in DONE with two APB resets since the last DSP reset
+     - 19
+   * - ``apb_rst_seen`` rising again at the configuration side after it was ready, with no
+       reset in between
+     - 27
+   * - ``dsp_rst_seen`` rising again after the configuration side was ready, with no reset
+       in between
+     - 33
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix asked for
+     - test or proof that must cover it
+   * - HR-1
+     - medium
+     - The seen that ends RAISED need not answer the second raise. When FLUSH ends on a
+       stale seen, REWAIT can end on the low after it, and RAISED then ends on the seen
+       raised for the FLUSH flag (first table below, on both sides in one trace). The
+       samples of the REWAIT and RAISED flag are still crossing, so after DONE the seen
+       falls, rises and falls once more. The configuration side is then ready for one
+       ``pclk`` cycle, not ready, and ready again, with no reset in between. After a DSP
+       reset ``dsp_rst_seen`` does the same. COMMIT_STATUS.ready can therefore read 1 and
+       then 0, and a COMMIT, CMD or HIST_ADDR write made after a read of 1 can return
+       PSLVERR. The control bench does exactly that, because ``wait_ready`` is followed by
+       ``commit_start``, which fails on PSLVERR. The outcome is safe, because the seen that
+       ends RAISED is fresh. The sentences that tie the end of the handshake to the seen
+       that answers the second raise (In-reset flag handshakes, Request handshake, Outcome
+       of a request under resets) are wrong as written.
+     - State the rule as a fresh seen. RAISED ends on a seen raised on a sample of a flag
+       taken after the last reset, which may be the FLUSH flag. State that the ready bit of
+       either side can fall once more after DONE before it stays high, that software
+       retries a write refused with PSLVERR once it has read ready again, and that the
+       rows of Latency bounds count to the last rise. The control bench follows the same
+       rule. We found no cheap change of the protocol that closes the gap, because the
+       number of flag samples still crossing at DONE depends on the clock ratio.
+     - cover points of the seen rising again after ready on both sides in
+       ``regs_cdc_cover``; a ``ctl_*`` test with two APB resets one synchronizer delay
+       apart followed by a commit; ``a_ready_progress`` read as ready from its bound on
+   * - HR-2
+     - medium
+     - The answer properties stay unproved, and no depth is argued for the bounded runs.
+       With own flag answered assumed on both sides PDR is still undecided after 500 s.
+       The two failures of the single raise are 37 and 49 steps long, and each needs a
+       flag state to take a seen raised for an earlier flag. Replayed on the revision they
+       need at least one more fall and rise of a flag on each side, eight more edges of
+       each clock. An edge takes two steps of the harness (the clock low, then high), so
+       the served-answer sequence becomes at least 49 + 16 = 65 steps long, beyond the runs
+       to depth 40 and 56. Our run to depth 66 passes, which covers that replay and nothing
+       longer. Resets of both sides can repeat, so no depth covers every sequence without
+       an argument.
+     - Keep ``regs_cdc_answers`` and ``regs_cdc_answers_bmc`` in the known failures until
+       ``regs_cdc_answers`` is proved, and do not describe HS-17 as fixed before that.
+       Give PDR the steps of the argument as properties of ``regs_cdc_safety``: own flag
+       answered, and for the APB flag that every request stage and every acknowledge is low
+       when ``apb_rst_seen`` rises on a fresh sample while no request has been raised since
+       the last APB reset. If PDR still does not decide, the README states the depth run and
+       that the properties are not proved.
+     - ``regs_cdc_answers`` PASS, or a bounded run whose depth the README argues from the
+       longest sequence
+   * - HR-3
+     - medium
+     - The revision's proof plan leaves out three tasks. The ``cdc`` task proves a copy of
+       the flag logic (``dv/formal/cdc_fv.sv``, states WAIT, RAISED and DONE), so after the
+       RTL change it would still pass on the single raise. ``regs_cdc_cover_long`` was not
+       run. Its points were reached by step 46 with both clocks toggling on every step. The
+       not-served cover of each port needs a refusal after a DSP reset, which the second
+       raise delays by eight edges of each clock, that is 16 steps, so such a point can
+       move beyond the depth of 60.
+       The README figures of ``regs_cdc_progress`` (153 steps, (40 + 11) x 3) and of
+       ``regs_cdc_cover`` (depth 30, all reached by step 29) change as well.
+     - Give the flag copy of ``cdc_fv.sv`` the round bit, or take the flag logic of the
+       RTL. Set ``READY_BOUND`` to (48 + 19) x R, run both cover tasks at depths that the
+       added round needs and give the steps reached in the README.
+     - ``cdc``, ``regs_cdc_cover``, ``regs_cdc_cover_long``; ``regs_cdc_progress`` stays a
+       known failure until it decides
+   * - HR-4
+     - low
+     - Two raises are enough only for ``SYNC_STAGES`` = 2 with a first stage at most one
+       edge late, and the margin is nil. RAISED can be entered on a low set by a sample
+       taken before the last reset (cover point at step 15, with an APB reset two edges long
+       whose middle sample is the third old level), so every old level can be used up and
+       only the fourth is fresh. ``SYNC_STAGES`` is a package parameter that stg_sync_2ff
+       follows, and nothing in the flag states depends on it, so a build with three stages
+       would lose the guarantee without a warning.
+     - Check at elaboration in stg_apb_regs and stg_commit_ctrl that ``SYNC_STAGES`` is 2,
+       or derive the number of raises from it as the open point above gives. The
+       specification states the dependence once, in In-reset flag handshakes.
+     - lint and elaboration of both variants; own flag answered in ``regs_cdc_safety``
+   * - HR-5
+     - low
+     - The flag state becomes five states in three flip-flops, with three unused codes. The
+       RTL names its states only in comments, and ``a_flag_raise`` and ``a_flag_clear`` of
+       stg_apb_regs_chk and the flag checks of stg_commit_ctrl_chk would pass on a state
+       that skipped REWAIT or left DONE without a reset.
+     - Declare the flag state with named codes whose bits are the flag, the round and the
+       ready bit, so the crossing levels stay flip-flop outputs. Assert on both sides that
+       only the five codes occur and that the state moves only from WAIT to FLUSH, REWAIT,
+       RAISED and DONE in that order, and to WAIT on a reset.
+     - a new assertion in stg_apb_regs_chk and stg_commit_ctrl_chk, in every test that
+       binds them
+
+**HR-1, DONE on the seen of the first raise.** The steps are those of the cover trace of
+the seen rising again after ready. ``pclk`` rises on the odd steps and ``clk_dsp`` on the
+even ones from step 6. The configuration side is reset at steps 1 and 9 and the DSP side at
+step 3. A synchronizer output on a step is the sample its first stage took two edges
+earlier, and FA, SD, F and S are ``apb_rst_flag``, ``apb_rst_seen``, ``dsp_rst_flag`` and
+``dsp_rst_seen``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 41 41
+
+   * - step
+     - edge
+     - configuration side
+     - DSP side
+   * - 7
+     - pclk
+     - FLUSH of the first APB reset, FA = 1
+     - 
+   * - 8
+     - DSP
+     - 
+     - FA sampled 1 in the first stage
+   * - 9
+     - pclk
+     - second APB reset: WAIT, FA = 0, the SD synchronizer set to 1
+     - 
+   * - 10
+     - DSP
+     - 
+     - the FA of step 7 in the second stage. The DSP flag state in FLUSH, F = 1
+   * - 12
+     - DSP
+     - 
+     - SD rises on the FA of step 7, which is not fresh. The DSP FLUSH ends on an S
+       raised for the flag of the state before its reset: REWAIT
+   * - 14
+     - DSP
+     - 
+     - SD falls on the FA sampled 0 at step 10. RAISED, F = 1
+   * - 15
+     - pclk
+     - SD read 0: FLUSH, FA = 1
+     - 
+   * - 17
+     - pclk
+     - the stale SD of step 12 read 1: REWAIT, FA = 0
+     - 
+   * - 19
+     - pclk
+     - SD read 0: RAISED, FA = 1
+     - 
+   * - 20
+     - DSP
+     - 
+     - SD rises on the FA of step 15, a FLUSH sample taken after the reset. DONE on the S
+       raised for the DSP FLUSH flag, R = 1, not ready while SD or the synchronized FA is 1
+   * - 22
+     - DSP
+     - 
+     - SD falls on the FA of step 17 (REWAIT)
+   * - 24
+     - DSP
+     - 
+     - SD rises on the FA of step 19 (RAISED)
+   * - 25
+     - pclk
+     - SD of step 20 read 1: DONE, FA = 0. SD of step 22 is now the output: ready, and
+       COMMIT_STATUS.ready reads 1
+     - 
+   * - 27
+     - pclk
+     - SD of step 24 read 1: not ready, with no reset since step 9
+     - 
+
+**HS-5 and HS-16 on the revision.** We worked the case of a DSP reset that lands while the
+APB flag state has just reached DONE on the 5 ns and 3 ns grid of Reset cases worked by
+hand. Both sides were ready before p1 and the configuration side is reset on p1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 41 41
+
+   * - ns
+     - edge
+     - configuration side
+     - DSP side
+   * - 5
+     - p1
+     - APB reset: WAIT, FA = 0
+     - 
+   * - 20
+     - p4
+     - SD sampled 0 at p2: FLUSH, FA = 1
+     - 
+   * - 27
+     - d9
+     - 
+     - FA sampled 1 at d7: SD rises
+   * - 40
+     - p8
+     - SD sampled 1 at p6: REWAIT, FA = 0
+     - 
+   * - 48
+     - d16
+     - 
+     - FA sampled 0 at d14: SD falls
+   * - 60
+     - p12
+     - SD sampled 0 at p10: RAISED, FA = 1
+     - 
+   * - 69
+     - d23
+     - 
+     - FA sampled 1 at d21: SD rises
+   * - 80
+     - p16
+     - SD sampled 1 at p14: DONE, FA falls
+     - 
+   * - 81
+     - d27
+     - 
+     - DSP reset for one edge, before the fall of FA is seen: SD = 0, F = 0, R = 0, WAIT
+   * - 90
+     - d30, p18
+     - SD and R sampled 0 at p17, so the side stays not ready. With one edge of
+       metastable delay on R, R is still read as 1 and the side is ready for one cycle
+     - S sampled 0 at d28: FLUSH, F = 1
+   * - 95
+     - p19
+     - a START write in that cycle raises the request, which stays high. R read as 0 from
+       here
+     - 
+   * - 100
+     - p20
+     - S rises (F sampled 1 at p18)
+     - 
+   * - 108
+     - d36
+     - 
+     - S sampled 1 at d34: REWAIT, F = 0
+   * - 120
+     - p24
+     - S falls (F sampled 0 at p22)
+     - 
+   * - 129
+     - d43
+     - 
+     - S sampled 0 at d41: RAISED, F = 1
+   * - 140
+     - p28
+     - S rises (F sampled 1 at p26)
+     - 
+   * - 147
+     - d49
+     - 
+     - S sampled 1 at d47: DONE, F = 0, R = 1
+   * - 150
+     - d50
+     - 
+     - first DONE edge: the START receiver finds the request high, REFUSE, not served
+   * - 165
+     - p33
+     - acknowledge sampled 1 at p30 and p31: answer taken as not served
+     - 
+
+The window of HS-5 is the same as with a single raise, and it opens only at the start of a
+DSP flag handshake. No second window opens between the two raises of the DSP flag, because
+the configuration side's ready needs the synchronized ``dsp_ready``, which is 0 in all four
+states before DONE. The request raised in the window is refused on the first DONE edge, as
+HS-16 asks. It is answered 84 ns after the DSP reset, where the case of a single raise took
+45 ns.
+
+Checked and found to hold:
+
+* The level-counting argument, on the proof model. Own flag answered is proved by PDR for
+  both flags with free clocks and free resets, so it holds for two or more resets of the
+  other side during one handshake (reached at step 19 on each side), for a reset that
+  lands while FLUSH is answered, for a seen lowered by a reset of the other side between
+  its samples, and for a third or fourth reset within one synchronizer delay. A reset of
+  the other side makes a new low but empties its synchronizer, so it cannot bring back an
+  old high. The same property fails at step 13 on the single raise, so the observer is not
+  vacuous.
+* The APB step of the argument, worked by hand. A fresh sample of FA is taken after every
+  request fell. The quiet test reads the request sample taken on the same DSP edge as that
+  FA sample, so a first stage that kept the old high blocks the seen for one edge, and the
+  model never keeps twice in a row. When the seen rises on a fresh sample, every stage of
+  every request synchronizer is therefore low for the requests that the reset forgot.
+* HS-21. A request forgotten by an APB reset exists only if the configuration side was
+  ready before that reset. Then the FA synchronizer and ``apb_rst_seen`` hold only lows at
+  the reset, the first raise is answered by a fresh seen, and the request has left the
+  synchronizer before that seen rises. The DSP side, ready between the raises, finds no
+  request.
+* No deadlock. Each state waits for the level of the seen that the other side derives from
+  the flag level the state drives, and ``apb_rst_seen`` also waits for quiet receivers and
+  the end of a drain, which follow once the requests are low. No seen depends on the flag
+  state of the side that sets it. Resets that keep arriving stop the handshake of their own
+  side, as specified, and we found no dependence through which they stop the other side's.
+  This was argued by hand only, because ``regs_cdc_progress`` does not decide.
+* Latency bounds. One more fall and rise of a flag costs four edges of each clock per
+  crossing, 8 Td + 8 Tp, and every row adds up at 200 MHz and 332.03 MHz. A drain delays
+  only the first raise, because the commit that flipped before the APB reset has drained
+  before ``apb_rst_seen`` first rises and no software commit can start before DONE. The
+  sequencer's timers count DSP cycles inside its own states and none waits on a flag, and
+  ``COPY_WAIT`` and the bound of ``none served in reset`` are unchanged (``regs_cdc_safety``
+  passes on the scratch copy). The specification
+  gives software no time-out for ready, and the control bench waits 5 us for ready and
+  longer for commits, far above 240 ns. HR-1 changes the polling rule instead.
+* The cost: 213 + 2 = 215 flip-flops per lane, 127 + 2 = 129 other than synchronizers, and
+  17 added against the previous handshake.
+
+The revision can go to RTL with fixes. HR-1 to HR-3 change the specification and the proof
+plan and must be settled before the RTL is written, and HR-4 and HR-5 go in with the RTL.
+
 Mutant table
 ------------
 
