@@ -266,6 +266,7 @@ package stg_tb_pkg;
     real    rj_rms;        // UI
     real    sj_amplitude;  // UI
     real    sj_frequency;  // cycles per symbol
+    real    sj_last;       // jitter of the last sample, UI
     real    noise_rms;     // ADC codes
     real    phase_offset;  // UI added to every sampling instant, a jump moves it
     real    amplitude;     // line scale before the VGA, 0 switches the signal off
@@ -293,6 +294,7 @@ package stg_tb_pkg;
       rj_rms = 0.0;
       sj_amplitude = 0.0;
       sj_frequency = 0.0;
+      sj_last = 0.0;
       noise_rms = 0.0;
       phase_offset = 0.0;
       amplitude = 1.0;
@@ -399,7 +401,8 @@ package stg_tb_pkg;
       fraction = drift_fraction + real'(phase_codes & (longint'(PI_STEPS) - 1)) / PI_STEPS;
       fraction += phase_offset;
       if (rj_rms != 0.0) fraction += rj_rms * jitter_rng.gaussian();
-      if (sj_amplitude != 0.0) fraction += sj_amplitude * $sin(2.0 * 3.141592653589793 * sj_phase);
+      sj_last = (sj_amplitude != 0.0) ? sj_amplitude * $sin(2.0 * 3.141592653589793 * sj_phase) : 0.0;
+      fraction += sj_last;
       value = amplitude * gain * value_at(whole, fraction);
       if (noise_rms != 0.0) value += noise_rms * noise_rng.gaussian();
 

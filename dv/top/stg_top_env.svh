@@ -101,6 +101,37 @@ task automatic write_tracking_gear(int bank);
   write_gear(bank, gear.kp, gear.ki, gear.pmax, gear.faid_en, gear.faid_step);
 endtask
 
+// Candidate tracking gear of a study run, the reset value with +kp_trk, +ki_trk and +pmax_trk
+function automatic gear_grp_t tracking_trial(output bit changed);
+  gear_grp_t gear = gear_trk_default();
+  int value;
+  changed = 1'b0;
+  if ($value$plusargs("kp_trk=%d", value)) begin
+    gear.kp = 5'(value);
+    changed = 1'b1;
+  end
+  if ($value$plusargs("ki_trk=%d", value)) begin
+    gear.ki = 5'(value);
+    changed = 1'b1;
+  end
+  if ($value$plusargs("pmax_trk=%d", value)) begin
+    gear.pmax = 8'(value);
+    changed   = 1'b1;
+  end
+  return gear;
+endfunction
+
+// The sequencer's tracking preset of a study run, written to CTRL only when a candidate is given
+task automatic write_tracking_trial();
+  /*verilator no_inline_task*/
+  bit        changed;
+  gear_grp_t gear = tracking_trial(changed);
+  if (!changed) return;
+  $display("study: tracking preset kp %0d ki %0d pmax %0d", gear.kp, gear.ki, gear.pmax);
+  ctrl_write(CTRL_GEAR_TRK0, gear_word(gear.kp, gear.ki, gear.pmax, gear.faid_en));
+  ctrl_write(CTRL_GEAR_TRK1, {24'b0, 8'(gear.faid_step)});
+endtask
+
 function automatic int free_bank();
   return (active_bank == 0) ? 1 : 0;
 endfunction

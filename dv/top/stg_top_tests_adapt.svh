@@ -123,8 +123,9 @@ task automatic learning_curve(input longint start, input string label, input set
     measure_errors(ADAPT_WINDOW, stats);
     windows.push_back(stats);
     if ($test$plusargs("trace_adapt"))
-      $display("TRACE cycle %6d pi_code %3d mean |e| %0.2f %s", offset + (window + 1) * ADAPT_WINDOW,
-               pi_code, mean_error(stats), coefficient_list(model.sets[model.work_tag]));
+      $display("TRACE cycle %6d pi_code %3d mean |e| %0.2f %s %s", offset + (window + 1) * ADAPT_WINDOW,
+               pi_code, mean_error(stats), model_on ? model.seq.state.name() : "-",
+               coefficient_list(model.sets[model.work_tag]));
     if (window * ADAPT_WINDOW >= ADAPT_BUDGET) begin
       tail.lanes += stats.lanes;
       tail.error_sum += stats.error_sum;

@@ -400,8 +400,11 @@ task automatic test_inservice_commits(variant_e variant);
   /*verilator no_inline_task*/
   stg_taps_file taps = load_taps();
   gear_grp_t    gear = gear_trk_default();
+  gear_grp_t    trial;
+  bit           trial_changed;
   int           coefficients[$];
   int           bank;
+  trial = tracking_trial(trial_changed);
   if (!needs(variant)) return;
   inservice_taps(taps, coefficients);
   inservice_bringup(taps, coefficients);
@@ -426,9 +429,11 @@ task automatic test_inservice_commits(variant_e variant);
     inservice_commit("MLSE on", groups(0, 0, 1, 0, 0), bank, 1'b1);
   end
 
-  // A second tracking gear, inside the pmax that keeps the step bound
+  // A second tracking gear, inside the pmax that keeps the step bound; a study run shifts to its
+  // candidate gear instead
   bank = free_bank();
-  write_gear(bank, gear.kp - 1, gear.ki - 1, 12, 1'b0, 0);
+  if (trial_changed) write_gear(bank, trial.kp, trial.ki, trial.pmax, 1'b0, 0);
+  else write_gear(bank, gear.kp - 1, gear.ki - 1, 12, 1'b0, 0);
   inservice_commit("gear shift", groups(0, 0, 0, 1, 0), bank, 1'b0);
 
   ctrl_write(CTRL_CDR, cdr_word(1'b1, int'(pi_code)));

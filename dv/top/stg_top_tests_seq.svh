@@ -134,6 +134,7 @@ task automatic seq_prepare(stg_taps_file taps, int code, int t_ffe);
   ctrl_write(CTRL_ADAPT, adapt_word(1'b0, 8, 8, 8, 0));
   ctrl_write(CTRL_HOLD, hold_word(cursor_holds(taps.main), 1'b0, 1'b0));
   ctrl_write(CTRL_SEQ1, seq_timer_word(defaults.t_acq, t_ffe));
+  write_tracking_trial();
   commit_ok(groups(0, 0, 0, 0, 1), free_bank());
 endtask
 

@@ -384,6 +384,16 @@ module stg_cdr_tb;
     return int'(((whole % PI_STEPS) + PI_STEPS) % PI_STEPS);
   endfunction
 
+  // Sampling phase against the eye centre from the jitter the channel applied, which stays right
+  // when the jitter frequency changes during a run
+  function automatic int tracking_error();
+    real drift = real'(channel.sample_count) * channel.ppm * 1.0e-6 * PI_STEPS;
+    longint whole = longint'($floor(real'(pi.phase) + drift + channel.sj_last * PI_STEPS + 0.5));
+    int distance = int'(((whole % PI_STEPS) + PI_STEPS) % PI_STEPS) - eye_centre();
+    distance = ((distance % PI_STEPS) + PI_STEPS) % PI_STEPS;
+    return (distance >= PI_STEPS / 2) ? distance - PI_STEPS : distance;
+  endfunction
+
   function automatic int eye_distance();
     int distance = channel_phase() - eye_centre();
     distance = ((distance % PI_STEPS) + PI_STEPS) % PI_STEPS;
@@ -681,8 +691,22 @@ module stg_cdr_tb;
   longint drift_max = 0;
   longint closed_max = 0;
 
+  // Phase error against the eye centre and slicer error, for the study figures
+  longint watch_cycles = 0;
+  real phase_sum = 0.0;
+  real phase_square_sum = 0.0;
+  int phase_peak = 0;
+  longint error_lanes = 0;
+  longint error_sum = 0;
+
   task automatic watch_start();
     /*verilator no_inline_task*/
+    watch_cycles = 0;
+    phase_sum = 0.0;
+    phase_square_sum = 0.0;
+    phase_peak = 0;
+    error_lanes = 0;
+    error_sum = 0;
     windows_seen = 0;
     windows_slipped = 0;
     lock_falls = 0;
@@ -702,6 +726,23 @@ module stg_cdr_tb;
         closed_max = longint'(u_cdr.u_lock.closed_mean);
     end
     if (window_watch && !lock) lock_falls++;
+    if (window_watch && pi != null) begin
+      int distance;
+      distance = tracking_error();
+      watch_cycles++;
+      phase_sum += real'(distance);
+      phase_square_sum += real'(distance * distance);
+      if (distance > phase_peak) phase_peak = distance;
+      if (-distance > phase_peak) phase_peak = -distance;
+    end
+    if (window_watch && dec.valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int error;
+        error = int'(dec.err[lane]);
+        error_sum += (error < 0) ? -error : error;
+      end
+      error_lanes += LANES;
+    end
   end
 
   // Judged windows while tracking: lock held, every window within the loss-of-lock limits
@@ -725,6 +766,14 @@ module stg_cdr_tb;
         "%s: %0d windows, mean up to %0d, drift up to %0d, closed up to %0d, %0d windows with slips, lock low on %0d cycles, slips %0d late %0d early, sink slips %0d",
         label, windows_seen, mean_max, drift_max, closed_max, windows_slipped, lock_falls,
         slips_late_seen - late_before, slips_early_seen - early_before, sink.slips - sink_before);
+    if (watch_cycles > 0 && error_lanes > 0) begin
+      real phase_mean = phase_sum / real'(watch_cycles);
+      real phase_spread = phase_square_sum / real'(watch_cycles) - phase_mean * phase_mean;
+      $display(
+          "%s: phase from the eye centre mean %0.2f, rms about the mean %0.2f, peak %0d codes, slicer mean |e| %0.3f",
+          label, phase_mean, (phase_spread > 0.0) ? $sqrt(phase_spread) : 0.0, phase_peak,
+          real'(error_sum) / real'(error_lanes));
+    end
     expect_that(lock_falls == 0, $sformatf("%s: lock held on every cycle", label));
     expect_that(mean_max <= longint'(ctrl.lol_pd_thr), $sformatf(
                 "%s: window mean %0d within lol_pd_thr %0d", label, mean_max, ctrl.lol_pd_thr));
@@ -747,6 +796,7 @@ module stg_cdr_tb;
     int   override;
     if ($value$plusargs("kp_trk=%d", override)) set.gear.kp = 5'(override);
     if ($value$plusargs("ki_trk=%d", override)) set.gear.ki = 5'(override);
+    if ($value$plusargs("pmax_trk=%d", override)) set.gear.pmax = 8'(override);
     if ($value$plusargs("lol_pd_thr=%d", override)) set.ctrl.lol_pd_thr = 16'(override);
     return set;
   endfunction
@@ -843,7 +893,7 @@ module stg_cdr_tb;
   // within a factor of two of +hold_ser, so the run cannot pass at a milder operating point.
   task automatic test_noise_hold(real ppm);
     /*verilator no_inline_task*/
-    set_t   tracking = tracking_set();
+    set_t   tracking = tracking_trial();
     longint lock_time;
     real    noise = 0.0;
     real    nominal = 0.0;
