@@ -1469,18 +1469,114 @@ at 10^-5 of the symbol rate (531 kHz), from start codes 0 and 64:
   -200 ppm, and the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and
   ±300 ppm, escapes, slips) still lock within 8,192 cycles.
 
-The loss-of-lock default ``lol_pd_thr`` = 768 comes from runs of the same testbench in the
-tracking gear with 0.1 UI of sinusoidal jitter at 170 kHz, 531 kHz and 1.06 MHz, at 32 and
-160 lanes. The loop follows such jitter only in part, and the window mean of ``pd_in`` then
-depends on where the jitter period falls against the window. The largest means were about
-410 at 160 lanes (170 kHz) and 310 at 32 lanes (531 kHz). With the earlier default of 256,
-lock fell on windows without a slip, with the eye open and the decisions error-free. 768
-keeps about 1.9 times the largest mean.
+Tracking gear
+~~~~~~~~~~~~~
 
-``lock_pd_thr`` stays at 128, below ``lol_pd_thr``. Under such jitter the tracking gear's
-window means exceed it, so lock that falls while tracking may not return in that gear;
-REACQUIRE commits the acquisition gear. The slip and eye conditions, which keep lock off a
-slipping loop and a false zero, are unchanged.
+The tracking preset is ``kp`` 12, ``ki`` 21, ``pmax`` 16 and ``faid_en`` 0. It keeps the
+loop gains of the acquisition gear and differs from it in the clamp, which ``pmax`` <= 16
+holds to the phase-code step bound, and in the frequency aid, which is off. The
+proportional gain sets how closely the loop follows sinusoidal jitter, and the jitter of
+the error-rate requirement (0.1 UI at 531 kHz) lies above the bandwidth of the earlier
+preset (``kp`` 14, ``ki`` 25). That preset left about half the jitter as phase error, so the
+slicer error rose after the TRACK commit and the learning curves of the bring-up tests
+failed the no-rise rule (see `Convergence`_).
+
+We chose the preset from runs of the clock-recovery unit testbench, which locks in the
+acquisition gear, flips to the candidate and applies the jitter at one frequency after
+the other. These are the ``cdr_*_track_jitter*`` tests of ``make test``, run with the
+candidate given by ``+kp_trk`` and ``+ki_trk`` and at 32 lanes with one frequency a run
+(``+sj_per_symbol``). The phase error is the sampling phase against the eye centre on
+every cycle of the 16 watched lock windows, and the mean ``|e|`` is taken over every lane
+of every slicer block in them. The loop followed the
+jitter about equally at 32 and 160 lanes.
+
+.. list-table:: Tracking gear under 0.1 UI of sinusoidal jitter, preset taps, no noise
+   :header-rows: 1
+
+   * - run
+     - ``kp``, ``ki``
+     - phase error rms at 170 kHz, 531 kHz and 1.06 MHz (codes)
+     - mean ``|e|`` without jitter and at 531 kHz
+     - largest window mean of ``pd_in``
+   * - LR, 32 lanes, 0 ppm (``cdr_lr32_track_jitter``)
+     - 14, 25
+     - 2.33, 6.62, 8.61
+     - 0.91, 2.42
+     - 310
+   * -
+     - 13, 23
+     - 0.88, 3.79, 6.87
+     - 0.91, 1.59
+     - 172
+   * -
+     - 12, 23
+     - 0.67, 1.92, 3.77
+     - 0.91, 1.12
+     - 89
+   * -
+     - 12, 21
+     - 0.42, 1.53, 3.92
+     - 0.91, 1.05
+     - 93
+   * - SR, 32 lanes, 0 ppm (``cdr_sr32_track_jitter``)
+     - 14, 25
+     - 2.78, 7.30, 8.84
+     - 1.20, 2.40
+     - 292
+   * -
+     - 13, 23
+     - 1.03, 4.48, 7.55
+     - 1.20, 1.73
+     - 171
+   * -
+     - 12, 23
+     - 0.74, 2.26, 4.37
+     - 1.20, 1.34
+     - 87
+   * -
+     - 12, 21
+     - 0.46, 1.84, 4.66
+     - 1.20, 1.29
+     - 95
+   * - LR, 160 lanes, +200 and -200 ppm (``cdr_lr160_track_jitter_p200``, ``_m200``)
+     - 14, 25
+     - 2.42, 6.60, 9.72
+     - 1.00, 2.43
+     - 412
+   * -
+     - 12, 21
+     - 0.69, 2.01, 4.27
+     - 1.00, 1.20
+     - 96
+   * - SR, 160 lanes, +200 and -200 ppm (``cdr_sr160_track_jitter_p200``, ``_m200``)
+     - 12, 21
+     - 0.75, 2.37, 4.98
+     - 1.24, 1.39
+     - 96
+
+Every run held lock on every cycle, with no slip and no symbol error. At 32 lanes ``kp``
+11 followed the jitter more closely still (LR 0.81 codes rms at 531 kHz with ``ki`` 20).
+We did not take it, because it was run neither at 160 lanes nor with noise.
+
+Less phase wander under noise was the reason for a slower tracking gear, and the gain it
+buys is small. At 32 lanes, 0 ppm and no jitter, with 3.0 codes rms of noise in LR and 3.6
+in SR, the phase error was 0.27 and 0.41 codes rms with ``kp`` 14, ``ki`` 25, and 0.39 and
+0.52 with ``kp`` 12, ``ki`` 21 (the same with ``pmax`` 64), against 1.5 to 7 codes of the
+jitter above. At 160 lanes, +200 ppm and 3.0 codes rms in LR (``cdr_lr160_track_jitter_p200``
+with ``+sj_ui=0``) it was 0.36 and 0.59 codes rms. With 0.1 UI of 531 kHz jitter and noise
+together (``cdr_*32_noise_hold_*`` with the candidate) the slicer symbol error rate at +200 ppm fell from 1.03e-3 to 2.75e-4
+in LR at 2.7 codes rms and from 9.93e-4 to 5.67e-4 in SR at 3.45 codes rms, and in LR at
+0 ppm and 3.05 codes rms from 3.08e-3 to 1.24e-3. The top-level bring-up, in-service commit
+and error-rate tests have not been run with this preset yet.
+
+The loss-of-lock default ``lol_pd_thr`` = 768 came from the same runs with the earlier
+preset, whose largest window means were about 410 at 160 lanes (170 kHz) and 310 at 32 lanes
+(531 kHz). With the earlier default of 256, lock fell on windows without a slip, with the eye
+open and the decisions error-free. The tracking preset brings the largest means below 100,
+so 768 stays. ``lock_pd_thr`` stays at 128, which is now above the tracking gear's window
+means under the specified jitter, so lock that falls while tracking can return in that gear
+as well as after REACQUIRE commits the acquisition gear. The slip and eye conditions, which
+keep lock off a slipping loop and a false zero, are unchanged.
 
 False-lock escape
 ~~~~~~~~~~~~~~~~~
@@ -2326,7 +2422,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - kp 12, ki 21, pmax 64, faid_en 1, faid_step 255
    * - 20, 21
      - tracking gear preset, laid out as bank words 29 and 30
-     - kp 14, ki 25, pmax 16, faid_en 0, faid_step 0
+     - kp 12, ki 21, pmax 16, faid_en 0, faid_step 0
    * - 22
      - [0] adapt_freeze, [11:8] mu_ffe, [15:12] mu_level, [19:16] mu_fb, [27:24] leak
      - 1, 8, 6, 8, 0
