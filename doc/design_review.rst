@@ -985,6 +985,170 @@ the specification first (Clocks and resets, Request handshake, Proof obligations
 wording of HS-11 to HS-14 was taken in. The cost table of HS-15 was not changed. The column
 "covered by" of both tables gives the tests and proofs of the RTL.
 
+Review of the tracking gear revision
+------------------------------------
+
+We reviewed the revision of the tracking preset in the specification (Clock recovery,
+Tracking gear, and the register map row of CTRL words 20 and 21) before its RTL is written.
+The preset becomes ``kp`` 12, ``ki`` 21, ``pmax`` 16 and ``faid_en`` 0, so the tracking gear
+keeps the loop gains of the acquisition gear. The cases were worked with the loop equations
+of the specification (Loop filter, Lock detector) and measured with short runs of the
+clock-recovery unit testbench, LR at 32 and 160 lanes and SR at 32 lanes, with the study
+options ``+kp_trk``, ``+ki_trk``, ``+pmax_trk``, ``+sj_per_symbol``, ``+sj_ui`` and
+``+noise_rms``. The tests that do not read the study options (``slip``, ``hold``,
+``gear_ramp`` and the 160-lane ``track_gear``, ``track_jitter_m200`` and
+``acquire_p200_sj``) were run on a scratch build with the new reset value, kept outside the
+repository. Every jitter run is 0.1 UI of sinusoidal jitter (9.05 codes rms) over 16 lock
+windows, and the 160-lane runs are at +200 ppm unless a case says otherwise. No top-level
+test, no 160-lane SR run and no run at ±300 ppm in the tracking gear was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - TG-1
+     - high
+     - The second tracking gear of the in-service gear shift and of ``cdr_*160_track_gear``
+       is derived from the preset as ``kp`` - 1, ``ki`` - 1 and ``pmax`` 12, which is now
+       ``kp`` 11, ``ki`` 20. At 160 lanes that loop is unstable and runs in a limit cycle
+       held by the clamp. Without noise or jitter at ``pmax`` 16 the phase error is 10.2
+       codes rms. With 3.0 codes rms of noise at ``pmax`` 12 it is 7.3 codes rms, ``p``
+       saturates on 38 percent of the blocks and the phase crosses the eye centre every 40
+       blocks or so. The slicer then makes 7,931 symbol errors in 16 windows against 2,608
+       in the tracking gear, 3.0 times the steady state, so ``lr160_inservice_commits_lr``
+       would fail the rule of Error rate across a commit on its gear shift.
+       ``cdr_lr160_track_gear`` passes through the limit cycle, because it checks only
+       lock and slips.
+     - Take the second gear on the slow side of the preset (``kp`` 13 or more) or name it
+       in the tests, and state in Loop filter the ``kp`` values for which the loop is
+       stable at 160 lanes (the runs give 12 and above). ``cdr_*_track_gear`` must bound
+       the phase error or the symbol error rate of the second gear against the first.
+     - ``make test``: ``lr160_inservice_commits_lr``, ``sr160_inservice_commits_sr``,
+       ``cdr_lr160_track_gear``, ``cdr_sr160_track_gear``
+   * - TG-2
+     - high
+     - At 160 lanes ``kp`` 12 leaves a gain margin below 2, since ``kp`` 11 oscillates.
+       The loop delay of about 20 cycles is 3,200 symbols at 160 lanes against 640 at 32
+       lanes, so the two lane counts follow jitter alike only up to about 1 MHz. Above it
+       the loop amplifies jitter. Phase error rms against the 9.05 codes of the jitter
+       (``kp`` 12, ``ki`` 21, no noise): 7.08 at 1.59 MHz, 11.13 at 2.13 MHz, 18.29 at
+       3.19 MHz, 16.48 at 4.25 MHz, 11.48 at 6.38 MHz and 8.46 at 8.5 MHz. At 3.19 MHz the
+       slicer made 67,591 symbol errors in 2.6 million symbols, and at 4.25 MHz 42,882,
+       where ``kp`` 14, ``ki`` 25 gives 10.67 codes rms and 1 error and ``kp`` 13, ``ki``
+       23 gives 12.97 and 601. At 32 lanes the largest ratio is 1.2 (8.5 MHz). The
+       specification names no latency from ``pi_code`` to the sampling instant, and the
+       testbench models 4 cycles, so a longer interpolator path in the product takes the
+       rest of the margin.
+     - State the loop delay that the preset assumes, the gain margin and the jitter
+       peaking at 160 lanes in Tracking gear, and choose ``kp`` with a stated margin for the
+       longest interpolator latency and the largest detector gain of the four channels.
+       Keep ``kp`` 12 only if that margin is shown.
+     - ``make test``: ``cdr_lr160_track_jitter_p200``, ``cdr_sr160_track_jitter_p200``
+       with jitter frequencies from 1 to 8.5 MHz added, and a bound on the phase error
+       ratio
+   * - TG-3
+     - medium
+     - The noise of the hold tests was set for the earlier preset. With the new one
+       ``cdr_lr32_noise_hold_p200_ser1e3`` (2.7 codes rms) gives 2.75e-4 and fails its own
+       check that the rate lies within a factor of two of 1e-3. The revision's 1.24e-3 for
+       LR at 0 ppm and 3.05 codes rms fails the check of the 3e-3 run in the same way. SR
+       at +200 ppm gives 2.07e-3 at the listed 3.9 codes rms and 3.30e-3 at 4.1. The
+       top-level ``*_cdr_noise_track_*`` tests bound the rate from above only, so they
+       would pass at a milder operating point without notice.
+     - Raise ``+hold_noise`` in ``dv/tests.list`` and the noise of the
+       ``*_cdr_noise_track_*`` tests until the rates are about 1e-3 and 3e-3 again, and
+       measure the README rows afresh. The margin of CR-2 holds there (SR at 4.1 codes rms:
+       mean ``c`` 2.21, largest ``W`` 38 against ``eye_closed`` 48).
+     - ``make test``: ``cdr_*32_noise_hold_*``, ``*_cdr_noise_track_*``
+   * - TG-4
+     - medium
+     - With ``ki`` 21 the frequency path follows the jitter, so the window drift of ``f``
+       rises from at most 650 to 2,800 to 3,170 at 160 lanes (170 kHz, 531 kHz and
+       1.06 MHz, with and without 3.0 codes rms of noise) and up to 2,980 at 32 lanes,
+       against ``lock_f_thr`` 4,096. The revision states that lock can return in the
+       tracking gear from the window means alone. At 2.13 MHz the mean is 151 and the drift
+       4,837, so no window is good there. The acquisition gear has the same gains, so
+       REACQUIRE can be expected to end in FAIL under that jitter (not run, and not a
+       specified frequency).
+     - Give the drift and its margin beside the means in Tracking gear, and have
+       ``track_jitter`` check the good-window limits (``lock_pd_thr``, ``lock_f_thr``) in
+       the watched windows, since the specification now claims lock in that gear.
+     - ``make test``: ``cdr_*_track_jitter*``
+   * - TG-5
+     - medium
+     - The revision explains the failed learning curves and the error ratios of
+       ``make ser-channels`` by the tracking gear, but no top-level run has used the new
+       preset. The TRACK state also turns ``agc_run`` on again after FFE and MLSE, and the
+       error ratios were also counted while the LR taps were still settling, so the gear
+       may not be the whole cause. A study run of ``*160_inservice_commits_*`` with
+       ``+kp_trk`` brings the link up in the earlier preset (``inservice_bringup`` does
+       not write the candidate), so it measures a shift from 14, 25 to 12, 21 and not the
+       product's gear shift.
+     - Run the ten ``*160_seq_channel_*`` tests and ``make ser-channels`` with ``+kp_trk=12
+       +ki_trk=21`` before the reset value changes, and change what the README says of the
+       learning curves and error ratios only from those runs. Write the candidate in
+       ``inservice_bringup`` as well.
+     - ``make test``: ``*160_seq_channel_*``, ``*160_inservice_commits_*``;
+       ``make ser-channels``
+   * - TG-6
+     - low
+     - Two statements need a change of wording. "The loop followed the jitter about
+       equally at 32 and 160 lanes" holds only up to 1.06 MHz (TG-2). The gear shift no
+       longer changes the loop in lock, and the section does not say what it still does.
+       With 3.0 codes rms of noise and 531 kHz jitter the largest ``|pd_in|`` over 16,384
+       blocks at 160 lanes was 1,745, against the 4,096 at which ``p`` reaches ``pmax`` 16
+       and the 16,384 of ``pmax`` 64, so both gears act alike. The shift still keeps the
+       phase-code step bound in service where ``|pd_in|`` exceeds 4,096 (8 percent of the
+       blocks under 4.25 MHz jitter), and it turns off the frequency aid and the escape
+       ramp.
+     - Say in Tracking gear that the TRACK commit changes only the clamp and the aid,
+       and why both are still needed in service.
+     - None (wording)
+
+The following cases were checked and hold.
+
+* The figures of the revision that we ran came out the same. LR at 32 lanes with ``kp``
+  12, ``ki`` 21 gave 0.42, 1.53 and 3.92 codes rms at 170 kHz, 531 kHz and 1.06 MHz, mean
+  ``|e|`` 0.915 and 1.052 and window means up to 93, and ``kp`` 14, ``ki`` 25 gave 2.33,
+  6.62 and 8.61 codes rms with means up to 310. LR at 160 lanes gave
+  0.69, 2.01 and 4.26 codes rms at +200 ppm and 0.69, 2.01 and 4.27 at -200 ppm, with
+  means up to 96. With 3.0 codes rms of noise and no jitter at 160 lanes and +200 ppm the
+  phase error was 0.36 codes rms with the earlier preset and 0.59 with the new one.
+* The gear-shift flip. With ``kp`` equal in both gears, ``p`` is the same just before and
+  just after the flip unless ``|pd_in|`` is at least 4,096, and in lock it stayed below
+  1,745. A larger ``p`` under ``pmax`` 64 can only shrink at the flip, no commit writes
+  ``theta`` or ``F``, and a wrap of the code at ±200 ppm does not matter because the clamp
+  acts on ``p`` and the bound is taken against the frequency path's own step.
+  ``cdr_*32_gear_ramp`` passes with the new reset value (3,049 steps checked in LR).
+* The clamp at ``pmax`` 16 with ``kp`` 12. No block saturated ``p`` under noise and the
+  specified jitter at 160 lanes, so the loop does not turn into a bang-bang loop there.
+* ±300 ppm with the aid off, worked by hand. At +300 ppm and 160 lanes ``f`` must be
+  402,653.2 LSB (6.144 codes per cycle) and ``FREQ_MAX`` is 402,653, so ``p`` carries
+  0.2 LSB, a mean ``pd_in`` far below 1. With 531 kHz jitter the integrator takes about a
+  fifth of the jitter's rate, so a clamped ``F`` adds well under one code of phase error.
+* The steady state at the LR operating noise. At 160 lanes and 3.0 codes rms without
+  jitter the slicer made 2,780 errors in 16 windows against 2,757 with the earlier preset.
+  With 531 kHz jitter added it made 3,001 against 7,130, which confirms the reason for the
+  revision.
+* The lock detector at the three specified frequencies: the largest window means were 12,
+  70 and 93 at 32 lanes and 87 to 98 at 160 lanes, with and without noise, below
+  ``lock_pd_thr`` 128 and far below ``lol_pd_thr`` 768.
+* Loss of lock and REACQUIRE. ``cdr_*32_slip``, ``cdr_*32_slip_noise``, ``cdr_*32_hold``,
+  ``cdr_lr160_slip`` and ``cdr_lr160_acquire_p200_sj`` pass with the new reset value. Each
+  slip was counted once in its direction, lock fell and came back in the tracking gear
+  after 2,048 cycles, and lock held across the flip to the acquisition gear and back.
+* The escape ramp runs only with ``faid_en`` 1, so it stays out of the tracking gear, and a
+  closed eye in TRACK ends lock and reaches the ramp through REACQUIRE.
+
+The revision can go to RTL with fixes. TG-1 and TG-3 change tests that would otherwise
+fail or lose their operating point when the reset value changes, and TG-2 and TG-5 must be
+settled by the runs they name before the preset is taken.
+
 Mutant table
 ------------
 
