@@ -405,7 +405,7 @@ module stg_ref_selftest;
     expect_equal("no aid in the tracking gear", next.freq, 94);
     set.gear.faid_en = 1'b1;
 
-    // Tracking gain ki 25 keeps a sum that a floored step would drop
+    // A slow integrator (ki 25) keeps a sum that a floored step would drop
     set.gear.ki = 5'd25;
     next = loop_step(state, 3, 0, 1'b0, 1'b0, set);
     expect_equal("sum of 3 at ki 25", next.integrator, 192);

@@ -381,8 +381,8 @@ package stg_pkg;
 
   function automatic gear_grp_t gear_trk_default();
     gear_grp_t gear;
-    gear.kp = 5'd14;
-    gear.ki = 5'd25;
+    gear.kp = 5'd12;
+    gear.ki = 5'd21;
     gear.pmax = 8'd16;
     gear.faid_en = 1'b0;
     gear.faid_step = 8'd0;
