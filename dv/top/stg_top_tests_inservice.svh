@@ -430,10 +430,10 @@ task automatic test_inservice_commits(variant_e variant);
   end
 
   // A second tracking gear, inside the pmax that keeps the step bound; a study run shifts to its
-  // candidate gear instead
+  // candidate gear instead. It is slower than the preset because kp 11 is unstable at 160 lanes.
   bank = free_bank();
   if (trial_changed) write_gear(bank, trial.kp, trial.ki, trial.pmax, 1'b0, 0);
-  else write_gear(bank, gear.kp - 1, gear.ki - 1, 12, 1'b0, 0);
+  else write_gear(bank, gear.kp + 1, gear.ki + 2, 12, 1'b0, 0);
   inservice_commit("gear shift", groups(0, 0, 0, 1, 0), bank, 1'b0);
 
   ctrl_write(CTRL_CDR, cdr_word(1'b1, int'(pi_code)));

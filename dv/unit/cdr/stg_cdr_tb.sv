@@ -698,6 +698,7 @@ module stg_cdr_tb;
   int phase_peak = 0;
   longint error_lanes = 0;
   longint error_sum = 0;
+  real watch_phase_rms = 0.0;  // of the last watched windows, codes
 
   task automatic watch_start();
     /*verilator no_inline_task*/
@@ -766,9 +767,11 @@ module stg_cdr_tb;
         "%s: %0d windows, mean up to %0d, drift up to %0d, closed up to %0d, %0d windows with slips, lock low on %0d cycles, slips %0d late %0d early, sink slips %0d",
         label, windows_seen, mean_max, drift_max, closed_max, windows_slipped, lock_falls,
         slips_late_seen - late_before, slips_early_seen - early_before, sink.slips - sink_before);
+    watch_phase_rms = 0.0;
     if (watch_cycles > 0 && error_lanes > 0) begin
       real phase_mean = phase_sum / real'(watch_cycles);
       real phase_spread = phase_square_sum / real'(watch_cycles) - phase_mean * phase_mean;
+      watch_phase_rms = (phase_spread > 0.0) ? $sqrt(phase_spread) : 0.0;
       $display(
           "%s: phase from the eye centre mean %0.2f, rms about the mean %0.2f, peak %0d codes, slicer mean |e| %0.3f",
           label, phase_mean, (phase_spread > 0.0) ? $sqrt(phase_spread) : 0.0, phase_peak,
@@ -844,6 +847,8 @@ module stg_cdr_tb;
     end
   endtask
 
+  localparam real TRACK_GEAR_PHASE_RATIO = 2.0;
+
   // Noise as in the in-service tests, lock, tracking gear, then a second tracking gear
   task automatic test_track_gear();
     /*verilator no_inline_task*/
@@ -851,12 +856,14 @@ module stg_cdr_tb;
     set_t   tracking;
     set_t   shifted;
     longint lock_time;
+    real    first_phase_rms;
     real    noise = (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
     void'($value$plusargs("noise_rms=%f", noise));
     tracking = tracking_trial();
     shifted = tracking;
-    shifted.gear.kp = tracking.gear.kp - 1;
-    shifted.gear.ki = tracking.gear.ki - 1;
+    // Slower than the preset, because kp 11 is unstable at 160 lanes
+    shifted.gear.kp = tracking.gear.kp + 1;
+    shifted.gear.ki = tracking.gear.ki + 2;
     shifted.gear.pmax = 8'd12;
     data_at_flip = 1'b1;
     start_loop(eye_centre(), 0.0, acquisition);
@@ -868,8 +875,20 @@ module stg_cdr_tb;
     wait_cycles(2 * LOCK_BLOCKS);
     sink.armed = 1'b1;
     watch_windows($sformatf("track_gear: tracking gear, noise %0.2f", noise), 4, tracking.ctrl);
+    first_phase_rms = watch_phase_rms;
     flip_to(shifted);
     watch_windows("track_gear: second tracking gear", 8, shifted.ctrl);
+
+    // A gear in a limit cycle held by the clamp keeps lock and slips nothing, and shows only in
+    // the phase error
+    expect_that(
+        first_phase_rms > 0.0 && watch_phase_rms <= TRACK_GEAR_PHASE_RATIO * first_phase_rms,
+        $sformatf(
+        "track_gear: phase error %0.2f codes rms in the second gear, at most %0.1f times the %0.2f of the first",
+        watch_phase_rms,
+        TRACK_GEAR_PHASE_RATIO,
+        first_phase_rms
+        ));
   endtask
 
   // HOLD UNDER NOISE AND JITTER
