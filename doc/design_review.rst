@@ -1145,8 +1145,9 @@ test, no 160-lane SR run and no run at ±300 ppm in the tracking gear was made.
        in the tests, and state in Loop filter the ``kp`` values for which the loop is
        stable at 160 lanes (the runs give 12 and above). ``cdr_*_track_gear`` must bound
        the phase error or the symbol error rate of the second gear against the first.
-     - ``make test``: ``lr160_inservice_commits_lr``, ``sr160_inservice_commits_sr``,
-       ``cdr_lr160_track_gear``, ``cdr_sr160_track_gear``
+     - ``make test``: ``lr160_inservice_commits_lr``, ``sr160_inservice_commits_sr`` (second
+       gear ``kp`` 13, ``ki`` 23, ``pmax`` 12), ``cdr_lr160_track_gear``,
+       ``cdr_sr160_track_gear`` (the same gear, phase error at most twice that of the first)
    * - TG-2
      - high
      - At 160 lanes ``kp`` 12 leaves a gain margin below 2, since ``kp`` 11 oscillates.
@@ -1165,9 +1166,8 @@ test, no 160-lane SR run and no run at ±300 ppm in the tracking gear was made.
        peaking at 160 lanes in Tracking gear, and choose ``kp`` with a stated margin for the
        longest interpolator latency and the largest detector gain of the four channels.
        Keep ``kp`` 12 only if that margin is shown.
-     - ``make test``: ``cdr_lr160_track_jitter_p200``, ``cdr_sr160_track_jitter_p200``
-       with jitter frequencies from 1 to 8.5 MHz added, and a bound on the phase error
-       ratio
+     - None. The margin is not shown and no test applies jitter above 1.06 MHz (README,
+       known issues)
    * - TG-3
      - medium
      - The noise of the hold tests was set for the earlier preset. With the new one
@@ -1181,7 +1181,8 @@ test, no 160-lane SR run and no run at ±300 ppm in the tracking gear was made.
        ``*_cdr_noise_track_*`` tests until the rates are about 1e-3 and 3e-3 again, and
        measure the README rows afresh. The margin of CR-2 holds there (SR at 4.1 codes rms:
        mean ``c`` 2.21, largest ``W`` 38 against ``eye_closed`` 48).
-     - ``make test``: ``cdr_*32_noise_hold_*``, ``*_cdr_noise_track_*``
+     - ``make test``: ``cdr_*32_noise_hold_*`` (LR 3.0 and 3.3, SR 3.65 and 4.05 codes rms),
+       ``*_cdr_noise_track_*`` (LR 3.0, SR 3.65 codes rms)
    * - TG-4
      - medium
      - With ``ki`` 21 the frequency path follows the jitter, so the window drift of ``f``
@@ -1195,7 +1196,8 @@ test, no 160-lane SR run and no run at ±300 ppm in the tracking gear was made.
      - Give the drift and its margin beside the means in Tracking gear, and have
        ``track_jitter`` check the good-window limits (``lock_pd_thr``, ``lock_f_thr``) in
        the watched windows, since the specification now claims lock in that gear.
-     - ``make test``: ``cdr_*_track_jitter*``
+     - None. ``cdr_*_track_jitter*`` report the drift but check only the loss-of-lock limits
+       (README, known issues)
    * - TG-5
      - medium
      - The revision explains the failed learning curves and the error ratios of
@@ -1210,8 +1212,9 @@ test, no 160-lane SR run and no run at ±300 ppm in the tracking gear was made.
        +ki_trk=21`` before the reset value changes, and change what the README says of the
        learning curves and error ratios only from those runs. Write the candidate in
        ``inservice_bringup`` as well.
-     - ``make test``: ``*160_seq_channel_*``, ``*160_inservice_commits_*``;
-       ``make ser-channels``
+     - ``make test``: ``*160_seq_channel_*``, ``*160_inservice_commits_*``, run with the new
+       reset value; ``make ser-channels``, with the noise moved to where the model gives
+       about 1e-4 again
    * - TG-6
      - low
      - Two statements need a change of wording. "The loop followed the jitter about
@@ -1225,7 +1228,7 @@ test, no 160-lane SR run and no run at ±300 ppm in the tracking gear was made.
        ramp.
      - Say in Tracking gear that the TRACK commit changes only the clamp and the aid,
        and why both are still needed in service.
-     - None (wording)
+     - None (wording, interface specification, Tracking gear)
 
 The following cases were checked and hold.
 

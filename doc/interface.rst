@@ -1519,8 +1519,18 @@ Tracking gear
 
 The tracking preset is ``kp`` 12, ``ki`` 21, ``pmax`` 16 and ``faid_en`` 0. It keeps the
 loop gains of the acquisition gear and differs from it in the clamp, which ``pmax`` <= 16
-holds to the phase-code step bound, and in the frequency aid, which is off. The
-proportional gain sets how closely the loop follows sinusoidal jitter, and the jitter of
+holds to the phase-code step bound, and in the frequency aid, which is off.
+
+In lock the TRACK commit therefore does not change the loop's response. It sets the clamp
+and turns off the frequency aid and with it the escape ramp, which runs only with
+``faid_en`` 1. Both are still needed in service. Under 3.0 codes rms of noise and 531 kHz
+jitter at 160 lanes the largest ``|pd_in|`` was 1,745, below the 4,096 at which ``p``
+reaches ``pmax`` 16, but under 4.25 MHz jitter 8 percent of the blocks exceed it, and only
+the clamp then keeps the phase-code step within its bound. With the aid off, a slip
+classified in service does not step ``f``, and a closed eye ends lock and reaches the
+escape ramp only after REACQUIRE has committed the acquisition gear.
+
+The proportional gain sets how closely the loop follows sinusoidal jitter, and the jitter of
 the error-rate requirement (0.1 UI at 531 kHz) lies above the bandwidth of the earlier
 preset (``kp`` 14, ``ki`` 25). That preset left about half the jitter as phase error, so the
 slicer error rose after the TRACK commit and the learning curves of the bring-up tests
@@ -1532,8 +1542,11 @@ the other. These are the ``cdr_*_track_jitter*`` tests of ``make test``, run wit
 candidate given by ``+kp_trk`` and ``+ki_trk`` and at 32 lanes with one frequency a run
 (``+sj_per_symbol``). The phase error is the sampling phase against the eye centre on
 every cycle of the 16 watched lock windows, and the mean ``|e|`` is taken over every lane
-of every slicer block in them. The loop followed the
-jitter about equally at 32 and 160 lanes.
+of every slicer block in them. Up to 1.06 MHz the loop followed the jitter about equally
+at 32 and 160 lanes. Above about 1 MHz the loop delay of about 20 cycles, 3,200 symbols at
+160 lanes against 640 at 32 lanes, makes the 160-lane loop amplify the jitter. Without
+noise its phase error was 11.13 codes rms at 2.13 MHz and 18.29 at 3.19 MHz against the
+9.05 codes of the jitter itself.
 
 .. list-table:: Tracking gear under 0.1 UI of sinusoidal jitter, preset taps, no noise
    :header-rows: 1
@@ -1601,7 +1614,10 @@ jitter about equally at 32 and 160 lanes.
 
 Every run held lock on every cycle, with no slip and no symbol error. At 32 lanes ``kp``
 11 followed the jitter more closely still (LR 0.81 codes rms at 531 kHz with ``ki`` 20).
-We did not take it, because it was run neither at 160 lanes nor with noise.
+We did not take it, because it was run neither at 160 lanes nor with noise. At 160 lanes
+``kp`` 11 (``ki`` 20) runs in a limit cycle held by the clamp, with 7.25 codes rms of phase
+error under 3.0 codes rms of noise and no jitter, so a tracking gear must keep ``kp`` at 12
+or above.
 
 Less phase wander under noise was the reason for a slower tracking gear, and the gain it
 buys is small. At 32 lanes, 0 ppm and no jitter, with 3.0 codes rms of noise in LR and 3.6
@@ -1611,8 +1627,10 @@ jitter above. At 160 lanes, +200 ppm and 3.0 codes rms in LR (``cdr_lr160_track_
 with ``+sj_ui=0``) it was 0.36 and 0.59 codes rms. With 0.1 UI of 531 kHz jitter and noise
 together (``cdr_*32_noise_hold_*`` with the candidate) the slicer symbol error rate at +200 ppm fell from 1.03e-3 to 2.75e-4
 in LR at 2.7 codes rms and from 9.93e-4 to 5.67e-4 in SR at 3.45 codes rms, and in LR at
-0 ppm and 3.05 codes rms from 3.08e-3 to 1.24e-3. The top-level bring-up, in-service commit
-and error-rate tests have not been run with this preset yet.
+0 ppm and 3.05 codes rms from 3.08e-3 to 1.24e-3. At the top level six of the ten bring-up
+runs on the channels of other loss (``*160_seq_channel_*``) now keep the convergence rules,
+where none did with the earlier preset. The other four converge 1,500 to 4,400 cycles late,
+after a rise of the slicer error that follows the end of FFE.
 
 The loss-of-lock default ``lol_pd_thr`` = 768 came from the same runs with the earlier
 preset, whose largest window means were about 410 at 160 lanes (170 kHz) and 310 at 32 lanes

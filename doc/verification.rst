@@ -122,8 +122,8 @@ Targets
    * - commit under traffic: no symbol slip
      - zero
      - ``sr160_inservice_commits_sr``, ``lr160_inservice_commits_lr`` (COEF bank swap, tap
-       count, gear shift, loop to manual and back, alpha, MLSE off and on; the LR test is a
-       known failure because lock falls while the MLSE is off), ``sr32_commits_sr``
+       count, gear shift to a slower tracking gear, loop to manual and back, alpha, MLSE off and
+       on), ``sr32_commits_sr``
        and ``lr32_commits_lr`` (every group, noiseless), ``lr32_mlse_switch_lr``,
        ``lr32_mlse_switch_lr_precode``, ``lr160_mlse_switch_lr_precode``
      - ``c_commit_<kind>_in_track``, ``c_commit_seq_*``
@@ -482,6 +482,19 @@ Design review
      - 
    * - HS-17
      - ``regs_cdc_answers_bmc`` (fails)
+     - 
+   * - TG-1
+     - ``*160_inservice_commits_*``, ``cdr_*160_track_gear`` (phase error of the second gear
+       at most twice that of the first)
+     - ``c_cdr_gear_shift_locked``
+   * - TG-2, TG-4
+     - none (known issues)
+     - 
+   * - TG-3
+     - ``cdr_*32_noise_hold_*``, ``*_cdr_noise_track_*``
+     - 
+   * - TG-5
+     - ``*160_seq_channel_*``, ``*160_inservice_commits_*``; ``make ser-channels``
      - 
 
 Cover points

@@ -12,7 +12,7 @@ localparam int NOISE_REPORT_WINDOWS = 24;
 function automatic real track_noise_rms();
   real noise;
   if ($value$plusargs("noise_rms=%f", noise)) return noise;
-  return (VARIANT == VARIANT_LR) ? 2.7 : 3.5;
+  return (VARIANT == VARIANT_LR) ? 3.0 : 3.65;
 endfunction
 
 // Judged windows since the given edge with a slip or without lock, as the model saw them
