@@ -245,14 +245,14 @@ Corner cases
      - ``c_mlse_on_lookahead_span``, ``c_mlse_on_warmup_span``,
        ``c_mlse_off_lookahead_span``, ``c_mlse_off_warmup_span``
    * - loss of signal in the middle of FFE convergence and in TRACK
-     - ``sr160_seq_los_sr``, ``lr160_seq_los_lr``, ``sr32_seq_los_sr``, ``lr32_seq_los_lr``
-       (known failure); in FFE on the harder channel of other loss of each variant,
+     - ``sr160_seq_los_sr``, ``lr160_seq_los_lr``, ``sr32_seq_los_sr``, ``lr32_seq_los_lr``;
+       in FFE on the harder channel of other loss of each variant,
        ``sr160_seq_los_channel_sr_15db`` and ``lr160_seq_los_channel_lr_32db``
      - ``c_seq_ffe_to_wait_signal``, ``c_seq_track_to_wait_signal``, ``c_irq_los_set``
    * - every error exit of the sequencer: loss of signal in AGC, ACQUIRE, MLSE and
        REACQUIRE, loss of lock in FFE and MLSE, the timers of ACQUIRE, MLSE, TRACK's commit
        and REACQUIRE
-     - ``lr32_seq_exits_lr`` (known failure), ``sr32_seq_exits_sr`` (no MLSE)
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr`` (no MLSE)
      - ``c_seq_<from>_to_<to>`` of these exits
    * - a software commit written in WAIT_SIGNAL that waits through the whole first bring-up,
        and commits of every kind in FAIL
