@@ -122,8 +122,8 @@ Targets
    * - commit under traffic: no symbol slip
      - zero
      - ``sr160_inservice_commits_sr``, ``lr160_inservice_commits_lr`` (COEF bank swap, tap
-       count, gear shift, loop to manual and back, alpha, MLSE off and on; the LR test is a
-       known failure because lock falls while the MLSE is off), ``sr32_commits_sr``
+       count, gear shift to a slower tracking gear, loop to manual and back, alpha, MLSE off and
+       on), ``sr32_commits_sr``
        and ``lr32_commits_lr`` (every group, noiseless), ``lr32_mlse_switch_lr``,
        ``lr32_mlse_switch_lr_precode``, ``lr160_mlse_switch_lr_precode``
      - ``c_commit_<kind>_in_track``, ``c_commit_seq_*``
@@ -245,14 +245,14 @@ Corner cases
      - ``c_mlse_on_lookahead_span``, ``c_mlse_on_warmup_span``,
        ``c_mlse_off_lookahead_span``, ``c_mlse_off_warmup_span``
    * - loss of signal in the middle of FFE convergence and in TRACK
-     - ``sr160_seq_los_sr``, ``lr160_seq_los_lr``, ``sr32_seq_los_sr``, ``lr32_seq_los_lr``
-       (known failure); in FFE on the harder channel of other loss of each variant,
+     - ``sr160_seq_los_sr``, ``lr160_seq_los_lr``, ``sr32_seq_los_sr``, ``lr32_seq_los_lr``;
+       in FFE on the harder channel of other loss of each variant,
        ``sr160_seq_los_channel_sr_15db`` and ``lr160_seq_los_channel_lr_32db``
      - ``c_seq_ffe_to_wait_signal``, ``c_seq_track_to_wait_signal``, ``c_irq_los_set``
    * - every error exit of the sequencer: loss of signal in AGC, ACQUIRE, MLSE and
        REACQUIRE, loss of lock in FFE and MLSE, the timers of ACQUIRE, MLSE, TRACK's commit
        and REACQUIRE
-     - ``lr32_seq_exits_lr`` (known failure), ``sr32_seq_exits_sr`` (no MLSE)
+     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr`` (no MLSE)
      - ``c_seq_<from>_to_<to>`` of these exits
    * - a software commit written in WAIT_SIGNAL that waits through the whole first bring-up,
        and commits of every kind in FAIL
@@ -482,6 +482,19 @@ Design review
      - 
    * - HS-17
      - ``regs_cdc_answers_bmc`` (fails)
+     - 
+   * - TG-1
+     - ``*160_inservice_commits_*``, ``cdr_*160_track_gear`` (phase error of the second gear
+       at most twice that of the first)
+     - ``c_cdr_gear_shift_locked``
+   * - TG-2, TG-4
+     - none (known issues)
+     - 
+   * - TG-3
+     - ``cdr_*32_noise_hold_*``, ``*_cdr_noise_track_*``
+     - 
+   * - TG-5
+     - ``*160_seq_channel_*``, ``*160_inservice_commits_*``; ``make ser-channels``
      - 
 
 Cover points

@@ -389,6 +389,16 @@ module stg_cdr_tb;
     return int'(((whole % PI_STEPS) + PI_STEPS) % PI_STEPS);
   endfunction
 
+  // Sampling phase against the eye centre from the jitter the channel applied, which stays right
+  // when the jitter frequency changes during a run
+  function automatic int tracking_error();
+    real drift = real'(channel.sample_count) * channel.ppm * 1.0e-6 * PI_STEPS;
+    longint whole = longint'($floor(real'(pi.phase) + drift + channel.sj_last * PI_STEPS + 0.5));
+    int distance = int'(((whole % PI_STEPS) + PI_STEPS) % PI_STEPS) - eye_centre();
+    distance = ((distance % PI_STEPS) + PI_STEPS) % PI_STEPS;
+    return (distance >= PI_STEPS / 2) ? distance - PI_STEPS : distance;
+  endfunction
+
   function automatic int eye_distance();
     int distance = channel_phase() - eye_centre();
     distance = ((distance % PI_STEPS) + PI_STEPS) % PI_STEPS;
@@ -686,8 +696,23 @@ module stg_cdr_tb;
   longint drift_max = 0;
   longint closed_max = 0;
 
+  // Phase error against the eye centre and slicer error, for the study figures
+  longint watch_cycles = 0;
+  real phase_sum = 0.0;
+  real phase_square_sum = 0.0;
+  int phase_peak = 0;
+  longint error_lanes = 0;
+  longint error_sum = 0;
+  real watch_phase_rms = 0.0;  // of the last watched windows, codes
+
   task automatic watch_start();
     /*verilator no_inline_task*/
+    watch_cycles = 0;
+    phase_sum = 0.0;
+    phase_square_sum = 0.0;
+    phase_peak = 0;
+    error_lanes = 0;
+    error_sum = 0;
     windows_seen = 0;
     windows_slipped = 0;
     lock_falls = 0;
@@ -707,6 +732,23 @@ module stg_cdr_tb;
         closed_max = longint'(u_cdr.u_lock.closed_mean);
     end
     if (window_watch && !lock) lock_falls++;
+    if (window_watch && pi != null) begin
+      int distance;
+      distance = tracking_error();
+      watch_cycles++;
+      phase_sum += real'(distance);
+      phase_square_sum += real'(distance * distance);
+      if (distance > phase_peak) phase_peak = distance;
+      if (-distance > phase_peak) phase_peak = -distance;
+    end
+    if (window_watch && dec.valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int error;
+        error = int'(dec.err[lane]);
+        error_sum += (error < 0) ? -error : error;
+      end
+      error_lanes += LANES;
+    end
   end
 
   // Judged windows while tracking: lock held, every window within the loss-of-lock limits
@@ -730,6 +772,16 @@ module stg_cdr_tb;
         "%s: %0d windows, mean up to %0d, drift up to %0d, closed up to %0d, %0d windows with slips, lock low on %0d cycles, slips %0d late %0d early, sink slips %0d",
         label, windows_seen, mean_max, drift_max, closed_max, windows_slipped, lock_falls,
         slips_late_seen - late_before, slips_early_seen - early_before, sink.slips - sink_before);
+    watch_phase_rms = 0.0;
+    if (watch_cycles > 0 && error_lanes > 0) begin
+      real phase_mean = phase_sum / real'(watch_cycles);
+      real phase_spread = phase_square_sum / real'(watch_cycles) - phase_mean * phase_mean;
+      watch_phase_rms = (phase_spread > 0.0) ? $sqrt(phase_spread) : 0.0;
+      $display(
+          "%s: phase from the eye centre mean %0.2f, rms about the mean %0.2f, peak %0d codes, slicer mean |e| %0.3f",
+          label, phase_mean, (phase_spread > 0.0) ? $sqrt(phase_spread) : 0.0, phase_peak,
+          real'(error_sum) / real'(error_lanes));
+    end
     expect_that(lock_falls == 0, $sformatf("%s: lock held on every cycle", label));
     expect_that(mean_max <= longint'(ctrl.lol_pd_thr), $sformatf(
                 "%s: window mean %0d within lol_pd_thr %0d", label, mean_max, ctrl.lol_pd_thr));
@@ -752,6 +804,7 @@ module stg_cdr_tb;
     int   override;
     if ($value$plusargs("kp_trk=%d", override)) set.gear.kp = 5'(override);
     if ($value$plusargs("ki_trk=%d", override)) set.gear.ki = 5'(override);
+    if ($value$plusargs("pmax_trk=%d", override)) set.gear.pmax = 8'(override);
     if ($value$plusargs("lol_pd_thr=%d", override)) set.ctrl.lol_pd_thr = 16'(override);
     return set;
   endfunction
@@ -799,6 +852,8 @@ module stg_cdr_tb;
     end
   endtask
 
+  localparam real TRACK_GEAR_PHASE_RATIO = 2.0;
+
   // Noise as in the in-service tests, lock, tracking gear, then a second tracking gear
   task automatic test_track_gear();
     /*verilator no_inline_task*/
@@ -806,12 +861,14 @@ module stg_cdr_tb;
     set_t   tracking;
     set_t   shifted;
     longint lock_time;
+    real    first_phase_rms;
     real    noise = (VARIANT == VARIANT_LR) ? 3.0 : 3.5;
     void'($value$plusargs("noise_rms=%f", noise));
     tracking = tracking_trial();
     shifted = tracking;
-    shifted.gear.kp = tracking.gear.kp - 1;
-    shifted.gear.ki = tracking.gear.ki - 1;
+    // Slower than the preset, because kp 11 is unstable at 160 lanes
+    shifted.gear.kp = tracking.gear.kp + 1;
+    shifted.gear.ki = tracking.gear.ki + 2;
     shifted.gear.pmax = 8'd12;
     data_at_flip = 1'b1;
     start_loop(eye_centre(), 0.0, acquisition);
@@ -823,8 +880,20 @@ module stg_cdr_tb;
     wait_cycles(2 * LOCK_BLOCKS);
     sink.armed = 1'b1;
     watch_windows($sformatf("track_gear: tracking gear, noise %0.2f", noise), 4, tracking.ctrl);
+    first_phase_rms = watch_phase_rms;
     flip_to(shifted);
     watch_windows("track_gear: second tracking gear", 8, shifted.ctrl);
+
+    // A gear in a limit cycle held by the clamp keeps lock and slips nothing, and shows only in
+    // the phase error
+    expect_that(
+        first_phase_rms > 0.0 && watch_phase_rms <= TRACK_GEAR_PHASE_RATIO * first_phase_rms,
+        $sformatf(
+        "track_gear: phase error %0.2f codes rms in the second gear, at most %0.1f times the %0.2f of the first",
+        watch_phase_rms,
+        TRACK_GEAR_PHASE_RATIO,
+        first_phase_rms
+        ));
   endtask
 
   // HOLD UNDER NOISE AND JITTER
@@ -848,7 +917,7 @@ module stg_cdr_tb;
   // within a factor of two of +hold_ser, so the run cannot pass at a milder operating point.
   task automatic test_noise_hold(real ppm);
     /*verilator no_inline_task*/
-    set_t   tracking = tracking_set();
+    set_t   tracking = tracking_trial();
     longint lock_time;
     real    noise = 0.0;
     real    nominal = 0.0;
