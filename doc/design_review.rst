@@ -1790,6 +1790,315 @@ Open points for the reviewer
 * The residual of 0.24 dB on the 24 dB channel is about one VGA step. The dead band, not
   the gate, now decides where the AGC ends, and it spans 2 dB at the present target.
 
+Review of the AGC measure revision
+----------------------------------
+
+We reviewed the draft above against the interface specification (Input trim, Clock
+recovery, Latency, Bring-up sequencer and the CTRL word 9 row of the register map) before
+its RTL is written. The prototype is not in the tree, so its figures could not be repeated
+with its own tests. We measured the cases below with study tests added to a local copy of
+the clock-recovery unit testbench (``cdr_lr32`` and ``cdr_sr32`` of ``make``, seed 1, no
+noise unless given), which are not in the tree. They record, per block, ``m`` at the trim
+output and the closed count of lanes 0 to 15 and 16 to 31 at the slicer output, align the
+two streams by the pipeline (8 blocks in LR, 7 in SR, checked on a step to zero signal), and
+apply the gate in the testbench:
+
+* ``gate_sweep``: the phase held at each of the 128 codes (400 blocks, 3,200 at the eye
+  centre), the mean of ``m / 16`` over all blocks and over the blocks that pass a gate of
+  ``c < 4`` on the block's own count, on the block before, on lanes 16 to 31 of the block
+  before (the symbols just before the block, as at 16 lanes) and on the block two before;
+* ``gate_drift``: the phase held in manual mode while the channel drifts, the fill time of
+  back-to-back gated windows of 16 blocks and the windows lost to an idle restart;
+* ``agc_steps``: today's RTL AGC at a fixed eye phase with ``agc_en`` 1, target 22 and
+  ``agc_window`` 4 or 6, counting ``vga_code`` steps over 200,000 cycles. With ``agc_window``
+  4 this is the gated window of the draft in TRACK, where 95 % to 100 % of the blocks pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 36 30 20
+
+   * - id
+     - severity
+     - finding
+     - fix asked for
+     - test or run that must cover it
+   * - AG-1
+     - high
+     - In TRACK the gated window holds 16 blocks of 16 lanes, 256 samples, so its mean
+       is four times as noisy as today's. The data alone gives ``m / 16`` a spread of 3.7
+       to 4.3 codes per block, and the 16-block mean has 0.93 to 1.08 codes rms against
+       0.45 to 0.51 for 64 blocks, with a dead band of ±2. With ``agc_window`` 4 the RTL
+       stepped ``vga_code`` 112, 214 and 439 times in 200,000 cycles on the 24 dB, nominal
+       and 32 dB LR channels (123 with 2.85 codes rms of noise on 24 dB), over 4 or 5
+       codes. With ``agc_window`` 6 it stepped 2, 1 and 4 times.
+       A VGA step every 460 to 1,800 cycles in steady state puts one into most 1,000-cycle
+       spans after a commit. The known issue on the SR 9 dB channel already ties a worse
+       first TRACK window (2.22 against 1.27 to 1.38) to two AGC steps after the TRACK
+       commit.
+     - No window that can step the gain may hold fewer than ``2^(agc_window + 4)``
+       samples. For example, the gated window can take ``2^agc_window`` blocks once
+       bring-up has reached TRACK, or ``m`` of the gated path can be summed over more lanes.
+       Show that the TRACK step rate is no higher than today's.
+     - a unit test of the steps in TRACK on every LR and SR channel, with a limit on
+       their number; ``*160_inservice_commits_*`` and ``make ser-channels`` with the gated AGC
+   * - AG-2
+     - high
+     - In LR a block of zero samples reads an open eye. With the preset levels ±24 and ±72
+       and ``feedback`` 64 the nearest reference to 0 is ±12, so every lane's error is
+       exactly 12, which is not beyond ``eye_thr`` 12, and ``c`` is 0 (in SR it is 16).
+       Every zero block then passes and adds ``m`` = 0 (worked case below). From the
+       loss of signal a gated window ends every 16 cycles with mean 0 and steps
+       ``vga_code`` up until signal detect falls at the end of the first or second
+       64-cycle window. That is up to 8 steps in TRACK against at most 2 today, and in IDLE or
+       FAIL with ``agc_en`` the code climbs four times as fast. The draft's loss-of-signal
+       case assumes the opposite.
+     - Gate on the block's signal as well. For example, a block enters only when its own
+       ``m`` is at least ``16 * sd_deassert`` and the block before passes. Restart the
+       gated window on the loss-of-signal event.
+     - ``lr160_seq_los_lr`` and a TRACK loss of signal with ``vga_code`` checked on return;
+       ``cdr_*_sigdet`` with ``agc_en`` 1 and the steps counted while the signal is away
+   * - AG-3
+     - high
+     - The reset value of 4 does not reach the field. ``agc_en`` resets to 0, so every
+       driver writes CTRL word 9 whole, and one that does not know the field writes
+       ``agc_gate`` 0, which is today's AGC. The bring-up tests do exactly that
+       (``agc_word`` in ``stg_top_tests_seq.svh`` and ``stg_top_tests_cdr.svh``), so
+       with the field as drafted the two 24 dB runs would run today's AGC and fail as
+       today. The draft's top-level runs set the gate by plusarg.
+     - Encode the field so that 0 selects the gated measure (for example, a disable bit),
+       or state in the software notes that the field must be written. Update the C
+       header, ``stg_regs_header_tb``, ``agc_word`` and the register-word package.
+     - ``regs_header``; the ``lr160_seq_channel_lr_24db_*`` runs with the field written
+       over APB only
+   * - AG-4
+     - high
+     - The idle fallback counts windows since the last step, not windows without gated
+       data. The draft does not say whether it fires on the fourth window only or on every
+       window after it, and it restarts the gated window even when it steps nothing. At
+       the drift per cycle of 160 lanes and ±300 ppm (32 lanes, ±1,500 ppm, 24 dB
+       channel, table below) 6.3 % of the blocks pass at +0.5 dB. Sixteen of them take a
+       median of 230 cycles, and 18 to 23 of 64 windows take more than 256. A restart on
+       every fourth idle window lost 54 to 62 gated windows and let 32 to 37 complete. A
+       restart on every window after the fourth let at most one complete. At +1.0 dB, where
+       AQ-2 found no lock, 1.0 % pass, a window takes 600 to 2,500 cycles and none
+       completed either way. Just where the gate is needed it is then lost, and the AGC
+       falls back to the ungated mean at a quarter of today's slew.
+     - Count only windows in which no gated window ended, never discard gated blocks on
+       an idle step, and state the rule exactly (count, wrap or saturation). Check the fill
+       time against the idle limit at the lowest pass share the AGC state must handle.
+     - ``agc_drift`` of the prototype in the tree, at ±1,500 ppm from +0.5 and +1.0 dB,
+       that must end within one code of the gated code at lock and fails with gate 0
+   * - AG-5
+     - medium
+     - The gated path reads its fields from the wrong set. The draft reads ``agc_gate``,
+       ``agc_window``, the target and the dead band from the set of the block at the trim
+       output, which is 8 blocks after the block whose ``m`` is added, while ``c`` uses
+       the ``eye_thr`` of block n - 1. This breaks the rule of Block stream that a stage
+       uses the set of the block it processes. A commit of ``agc_gate`` 4 to 0 leaves the
+       partial gated sum in place, because no block can pass ``c < 0``. A later commit back
+       to 4 completes that window with blocks from before the first commit. A commit that
+       shortens ``agc_window`` below the gated count means that the window "ends with its
+       2^G-th block" is never reached. The 14-bit count then wraps after 16,384 blocks
+       and the 25-bit sum overflows.
+     - Delay the tag with ``m`` and read the gated fields from its set, and state that
+       ``c`` of the flip block's predecessor uses the old ``eye_thr``. End a gated window
+       on "at least" as the cycle window does, with no step when its length changed. Hold
+       the gated sum at 0 while ``agc_gate`` is 0.
+     - unit test with flips mid-window (``agc_gate`` 4, 0, 4 and ``agc_window`` 8 to 4);
+       trim checker assertions on the gated count, its bound and the delayed tag
+   * - AG-6
+     - medium
+     - Blocks do pass at a false zero. At codes 0 to 8 of the nominal LR channel 2.2 % to
+       4.6 % of the blocks pass ``c < 4`` on the block before (2.7 % to 3.9 % at codes 3
+       to 5). Their ``m / 16`` is near 20 against 22.2 at the eye, about 0.9 dB low. A gated window there fills in about
+       470 cycles and steps on the same biased measure as the fallback. The case "no block
+       passes" in the draft does not hold.
+     - Reduce the false-zero pass share, for example with ``c < agc_gate`` on both blocks
+       n - 1 and n - 2, and give the pass share at every false zero of the LR and SR
+       channels.
+     - ``magnitude_gate_sweep`` at the false zeros; the AGC state at codes 3 and 5 with
+       ``+esc_step=0 +faid_step=0``
+   * - AG-7
+     - medium
+     - No test checks the gate. ``agc_up``, ``agc_down`` and ``sigdet`` hold the phase at
+       the eye, where gated and ungated means are equal, and their ranges span the whole
+       dead band, so they pass with the gate dead (the draft's idle-only build reached 47
+       of 47 to 51). The trim checker and the reference model state today's rule, and every
+       top-level run of the prototype failed the model comparison. The requirements ask
+       for assertions on invariants.
+     - Update the checker and the model with the rule, and add a test that fails with
+       gate 0. Assert the gated count, the delay of ``m`` with its valid and tag, and that
+       no step follows a window shorter than its length.
+     - ``*160_seq_channel_*`` with the model agreeing on every cycle; the drift test of AG-4
+   * - AG-8
+     - medium
+     - A gated step reaches the gated measure late. With ``m`` delayed by 8 cycles the
+       step takes effect 11 blocks after the block that ended the window, so 11 of the 16
+       blocks of the next window in TRACK carry the old gain (worked case below). A mean
+       just outside the band is then corrected by two steps where one sufficed. A real
+       VGA settles later than the testbench's one cycle. The dead band spans 8 steps, so
+       this does not oscillate at the reset values.
+     - After a step, restart the gated window and skip the blocks already in the delay
+       line. Give the VGA settling time that the rule assumes.
+     - unit test in TRACK with a gain step of 1.5 dB, the number of steps counted
+   * - AG-9
+     - low
+     - A partial gated window that spans a loss of signal is completed by the first passing
+       blocks of the new signal, unless a fallback step restarts it first. At most one
+       step is decided on the old signal, but in LR it includes the zero blocks of AG-2.
+     - Restart on the loss-of-signal event, as the draft suggests, and specify it.
+     - the loss-of-signal tests of AG-2
+   * - AG-10
+     - low
+     - The figures and text do not all hold. "L is the loop latency (8 cycles in LR ...)"
+       gives ``L - 8``. L is 16, 17 and 15. Our sweeps agree with the draft in sign and
+       order but differ by up to 0.24 dB: the mean over the UI against the eye is -0.51,
+       -0.36, -0.26 and -0.88 dB ungated (24 dB, nominal, 32 dB LR, SR nominal) against the
+       draft's -0.62, -0.35, -0.33 and -1.12, and -0.14, -0.05, -0.06 and -0.20 dB gated
+       on the block before against -0.24, -0.02, -0.12 and -0.42.
+     - Correct the text. Put ``magnitude_gate_sweep`` and ``agc_drift`` in the tree so that
+       the figures can be repeated.
+     - ``magnitude_gate_sweep`` on every channel
+
+Worked case for AG-2. The nominal LR channel at 32 lanes has its phase at the eye, as in
+TRACK, and the signal is switched to zero samples from block 54. ``c`` is that of the block
+before, and the gated window started at block 44.
+
+.. list-table:: Gated window at a loss of signal, LR
+   :header-rows: 1
+
+   * - block
+     - ``m / 16``
+     - ``c`` of the block before
+     - gated blocks after
+     - event
+   * - 44 to 53
+     - 17.5 to 29.6
+     - 0
+     - 10
+     - signal, every block passes
+   * - 54
+     - 0
+     - 0
+     - 11
+     - first zero block, taken because block 53 was open
+   * - 55
+     - 0
+     - 8
+     - 11
+     - block 54 mixes both signals in the FFE, not taken
+   * - 56 to 60
+     - 0
+     - 0
+     - 16
+     - zero blocks read open, the window ends with mean 13 and steps up
+   * - 61 to 76
+     - 0
+     - 0
+     - 16
+     - mean 0, a step up every 16 cycles until signal detect falls
+
+Worked case for AG-8. TRACK, every block passing, the gated window of blocks n - 15 to n
+ending with a mean of 24.3 against an upper edge of 24, and one step 0.66 codes. Block n is
+at the delayed ``m`` on the cycle ending with edge n + 11, ``vga_code`` changes on that edge,
+and block n + 12 is the first with the new gain. The next window, blocks n + 1 to n + 16,
+holds 11 blocks at 24.3 and 5 at 23.64, a mean of 24.09, and steps again. The window after it
+holds 11 blocks at 23.64 and 5 at 22.98 and ends in the band, 0.66 codes lower than one step
+would have left it.
+
+.. list-table:: Gated windows of 16 blocks with the phase drifting, 24 dB LR, 32 lanes, ±1,500 ppm (the drift per cycle of 160 lanes at ±300 ppm), 16,384 cycles
+   :header-rows: 1
+
+   * - bench gain, ppm
+     - share passed
+     - gated mean (ungated)
+     - fill cycles, median and max
+     - 64-cycle windows with no gated block
+     - completed and lost with a restart every fourth idle window
+   * - -0.5 dB, +1,500
+     - 0.261
+     - 22.85 (21.67)
+     - 61, 85
+     - 0 of 256
+     - 244, 59
+   * - -0.5 dB, -1,500
+     - 0.262
+     - 22.27 (21.69)
+     - 62, 84
+     - 0 of 256
+     - 244, 59
+   * - +0.5 dB, +1,500
+     - 0.063
+     - 25.72 (24.31)
+     - 233, 336
+     - 3 of 256
+     - 32, 62
+   * - +0.5 dB, -1,500
+     - 0.063
+     - 24.84 (24.33)
+     - 230, 420
+     - 5 of 256
+     - 37, 54
+   * - +1.0 dB, +1,500
+     - 0.010
+     - 27.41 (25.75)
+     - 1,502, 2,088
+     - 134 of 256
+     - 0, 60
+   * - +1.0 dB, -1,500
+     - 0.010
+     - 26.25 (25.77)
+     - 1,624, 2,471
+     - 137 of 256
+     - 0, 61
+
+The eye-centre means at a fixed phase are 23.03, 25.84 and 27.37 at the three gains.
+
+Checked and found to hold:
+
+* The delay. The trim output holds ``m`` of block n in the cycle after edge n + 2, and the
+  detector's first register holds ``c`` of block n - 1 in the cycle after edge n + 10 in LR
+  at 32 and 160 lanes. The delay L - 8 is therefore 8 cycles there, 9 in LR at 16 lanes
+  (B = 2) and 7 in SR. In the testbench the closed count followed a step of the magnitude to zero by
+  exactly 8 blocks in LR and 7 in SR.
+* The block before rather than the block's own count. Gating on the own count biased the
+  mean low, by -0.27 against -0.14 dB at the 24 dB TRACK gain, -0.70 against -0.14 dB at
+  +0.5 dB, -0.37 against -0.13 dB with 2.85 codes rms of noise and -0.24 against -0.06 dB
+  on the 32 dB channel. ``c`` of block n - 1 is independent of ``m`` of block n within the
+  statistics. At the eye centre the gated mean differed from the ungated one by -0.015,
+  +0.008 and -0.007 dB (24 dB, 24 dB with noise, 32 dB), and the block two before, a
+  stand-in for 160 lanes, gave -0.007, -0.007 and +0.002 dB. The symbols just before the
+  block (lanes 16 to 31 of the block before, as at 16 lanes) gave the same at the eye and
+  at most 0.10 dB lower over the UI at +0.5 dB. At the drift of 160 lanes the gate region
+  shifts by about 6 codes with the drift, so the gated mean depends on the sign of the
+  offset by 0.2 to 0.3 dB (table above), about one VGA step and inside the dead band.
+* The fallback against the gated step at the reset values. A decisive fallback step can
+  oppose a gated step only when the gated mean G and the ungated mean U differ by more
+  than 1.125 (T + D) / (T - D), where T is the target and D the dead band. That is 2.6 dB
+  in LR (T 22, D 2) and 2.4 dB in SR (T 25). The measured G / U over the UI is 0.20 to
+  0.37 dB in LR and 0.68 dB in SR (the draft's 0.70). The idle step alone can push G from the lower
+  edge by at most that ratio, and it cannot oscillate against the gated step while G / U
+  is below (T + D) / (T - D), 1.6 dB in LR and 1.4 dB in SR. The draft's open point
+  compares the 1/8 margin with the SR bias against the eye (1.12 dB), but the quantity
+  that matters is G / U, and it holds. The specification should state the condition,
+  because ``agc_deadband`` 1 brings the LR limit of the idle step down to 0.79 dB.
+* Signal detect stays on the ungated window, whose rule and timing do not change.
+* No divide is needed, and all new control state resets. The delay covers ``m`` of lanes 0
+  to 15 only, so its 104 flip-flops do not grow with the lane count, and about 165
+  flip-flops a lane are negligible at 160 lanes. The ``agc_gate`` bits pass through the
+  commit path's existing synchronizer of the control group.
+* The bring-up bound of 27,200 cycles does not change, because ``t_agc`` and the commits
+  do not change.
+
+Not run: the prototype and its top-level runs, any 16- or 160-lane bench (the 16-lane case
+was taken from lanes 16 to 31 at 32 lanes, and 160 lanes from the block two before and the
+drift per cycle), the error rate across a VGA step, a closed-loop run of the rule, and any
+run of SR other than the nominal sweep and the zero-signal count.
+
+The revision goes back to the designer. AG-1 to AG-4 change the window length in TRACK, the
+gate condition, the register encoding and the idle rule, so its closed-loop figures must be
+measured again.
+
 Revision of the flag handshake for HS-17 (draft)
 ------------------------------------------------
 
