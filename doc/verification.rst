@@ -41,7 +41,7 @@ Benches
      - input trim, offset tracking, AGC and signal detect
      - 16
      - ``trim``
-   * - ``ffe_lr16`` to ``ffe_sr32``
+   * - ``ffe_lr16``, ``ffe_lr32``, ``ffe_sr16``
      - FFE against the model's FFE
      - 16, 32
      - ``ffe``
@@ -53,10 +53,10 @@ Benches
      - trim, FFE, slicer and clock recovery on a channel with drift and jitter
      - 32, 160
      - ``cdr``
-   * - ``adapt_lr16`` to ``adapt_sr32``; ``adapt_conv_*32``
+   * - ``adapt_lr32``, ``adapt_sr32``; ``adapt_conv_*32``
      - adaptation engine alone; the whole core converging from the preset or a cursor-only
        FFE
-     - 16, 32
+     - 32
      - ``adapt``
    * - ``mon32``, ``mon160``
      - SNR meter, histogram and PRBS checker
@@ -172,8 +172,10 @@ Formal
 ------
 
 The proofs run with SymbiYosys under ``make formal``, one row per proof and task. The proof
-files are ``dv/formal/*.sby`` with their ``*_fv.sv`` harnesses, and README.rst, Formal
-proofs, gives the kind, depth and status of each.
+files are ``dv/formal/*.sby`` with their ``*_fv.sv`` harnesses, and each task runs in its own
+folder under ``build/formal``. The target fails on any status but PASS, unless
+``dv/known_failures.list`` names the task as ``formal_<task>`` and its status is FAIL or an
+undecided TIMEOUT. Such a task is reported as a known failure and not counted as proved.
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +208,7 @@ proofs, gives the kind, depth and status of each.
      - ``a_step_bound``, ``a_manual_step``, ``a_pi_code``
    * - sequencer progress: every timed state ends within its timer, and a sequencer
        request is started within a drain
-     - ``seq``
+     - ``seq_lr``, ``seq_sr``
      - ``a_state_bound``, ``a_timer``, ``a_request_wait``, ``a_seq_runs``
    * - four-phase handshakes and event crossing with either reset alone
      - ``cdc``
@@ -223,6 +225,56 @@ proofs, gives the kind, depth and status of each.
 The input register and the trim are not proved. The MLSE data proof covers noiseless blocks
 with one marked block only, and the FFE proof covers the window select, not the multiply
 lanes behind it, which have no mode input. The latency tests sweep every mode in simulation.
+
+.. csv-table:: Tasks of ``make formal``
+   :header: "task", "engine, depth", "model and assumptions", "status"
+   :widths: 18 16 50 16
+
+   "``commit``", "k-induction, 4", "stg_commit_ctrl alone (LR) with free sequencer, adaptation
+   and configuration inputs. The input register tags blocks as the top level does, and each
+   stage reads a block's set within ``DRAIN_CYCLES`` of its entry", "PASS"
+   "``seq_lr``, ``seq_sr``", "k-induction, 4", "stg_seq with the real stg_commit_ctrl. START,
+   signal detect, lock, adaptation and the configuration side are free", "PASS"
+   "``cdc``", "``abc pdr``", "stg_hs_send, stg_hs_recv, stg_event_cdc_src and
+   stg_event_cdc_dst on two free clocks, with free resets after each domain's first edge in
+   reset. The in-reset flag logic is a copy of the RTL's in the wrapper", "PASS"
+   "``regs_cdc_safety``", "``abc pdr``", "stg_apb_regs and stg_commit_ctrl through
+   ``dv/formal/stg_regs_cdc_flat.sv`` on two free clocks with free resets. Every
+   synchronizer is ``dv/formal/stg_sync_2ff_fv.sv``, whose first stage may keep a changing
+   bit one more edge. APB accesses go to CMD, COMMIT, HIST_ADDR and COMMIT_STATUS with free
+   data, the sequencer's grant and abort are free and the DSP-side sets are a cut point",
+   "PASS"
+   "``regs_cdc_answers``", "``abc pdr``, 180 s", "as ``regs_cdc_safety``", "TIMEOUT, known
+   failure"
+   "``regs_cdc_answers_bmc``", "``abc bmc3``, 40", "as ``regs_cdc_safety``", "FAIL at step 36
+   (HS-17), known failure"
+   "``regs_cdc_progress``", "``abc pdr``, 180 s", "as ``regs_cdc_safety``, and each clock
+   rises at least once in every 3 global steps with no further reset. Both sides are ready
+   within 153 steps ((40 + 11) x 3) of the last reset and a command is answered within 33
+   steps ((6 + 5) x 3)", "TIMEOUT, known failure"
+   "``regs_cdc_cover``", "cover, 30", "as ``regs_cdc_safety``", "every point reached by step
+   29"
+   "``regs_cdc_cover_long``", "cover, 60", "as ``regs_cdc_safety``, with both clocks toggling
+   on every step, which only narrows the environment", "every point reached by step 46"
+   "``cdr_loop``", "k-induction, 20", "stg_cdr_loop alone with ``pmax`` <= 16. The gear,
+   ``pd_in``, the ramp, the slips and manual mode are free on every cycle", "PASS"
+   "``decode_lr``, ``decode_sr``", "k-induction, 16", "stg_decode at 2 lanes. Both sets hold
+   still and the tag changes freely from block to block", "PASS"
+   "``ffe_lr16``, ``ffe_lr32``, ``ffe_sr16``", "k-induction, 8", "stg_ffe_window alone. Taps,
+   main cursor and tap count change freely within their ranges", "PASS"
+   "``slicer``", "k-induction, 8", "stg_slicer at 16 lanes on noiseless blocks (levels -96,
+   -32, 32 and 96, feedback tap 0), margin and tags free", "PASS"
+   "``mlse_control``", "k-induction, 4", "stg_mlse at 16 lanes, valid and tags free", "PASS"
+   "``mlse_data``", "k-induction of 14 frames, basecase to 16", "stg_mlse at 16 lanes with
+   the slicer proof's levels and alpha 0. One marked block on a free cycle holds a + k x s
+   in lane k", "PASS"
+
+The status column is that of the last ``make formal``. The MLSE data induction checks only
+the step of 14 frames (LAT_MLSE + 2, ``-t 0:13:16`` in ``dv/formal/mlse.sby``). Output block
+b depends on blocks b - 1 to b + 1, so every shorter step has a counterexample that starts
+from a free pipeline. The basecase runs to depth 16, which covers the first active check at
+step 15. ``dv/formal/vcd_table.py TRACE SIGNAL...`` prints a counterexample as a table, one
+row per time stamp.
 
 Corner cases
 ------------
@@ -378,124 +430,8 @@ Features
 Design review
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 60 30
-
-   * - row
-     - tests
-     - cover points
-   * - DR-1
-     - ``*160_cdr_*_p200ppm``, ``*160_cdr_*_m200ppm``, ``ser_lr_p200_sj``, ``ser_lr_m200_sj``
-     - 
-   * - DR-2
-     - ``*_adapt_preset_*``, ``*_adapt_cursor_*``, ``*160_adapt_loop_*``,
-       ``ser_lr_adapt_*``
-     - 
-   * - DR-3
-     - ``ffe_*_shapes``, ``lr16_latency_lr``, ``lr16_lr_prbs31_slicer``
-     - 
-   * - DR-4
-     - ``*_mlse_precode_noise_lr``, ``lr32_valid_drop_lr_mlse_precode``
-     - 
-   * - DR-5
-     - ``sr160_offset_sr``, ``lr160_offset_lr``
-     - 
-   * - DR-6
-     - ``ctl_*_dsp_reset_*``, ``ctl_*_apb_reset_*``, ``*32_reset_*``
-     - ``c_reset_*``
-   * - DR-7
-     - ``*160_inservice_order_*``
-     - ``c_commit_waits_in_*``, ``c_commit_seq_and_sw_same_cycle``
-   * - DR-8
-     - ``*32_commits_*``, every ``*_cdr_*`` acquisition
-     - ``c_commit_loop_in_idle``, ``c_commit_manual_in_idle``
-   * - DR-9
-     - ``ctl_*_pclk_stop_events``, ``*32_mon_irq_*``
-     - ``c_irq_<source>_set``
-   * - DR-10
-     - ``*_valid_drop_*``
-     - 
-   * - DR-11
-     - ``*160_cdr_*_p100ppm`` to ``*160_cdr_*_m300ppm``, ``cdr_*160_acquire_*_sj``,
-       ``*_seq_bringup_*``
-     - 
-   * - DR-12
-     - ``make timing`` (no simulation)
-     - 
-   * - DR-13
-     - ``*160_inservice_abort_*``
-     - ``c_commit_abort_leaving_track``
-   * - DR-14
-     - ``*160_cdr_*_slip``, ``cdr_*_slip``
-     - 
-   * - DR-15
-     - ``cdr_*32_escape``, ``*160_cdr_*_0ppm``
-     - ``c_cdr_gear_shift_ramp``
-   * - DR-16
-     - ``*_seq_los_*``, ``cdr_*_hold``
-     - ``c_seq_*_to_wait_signal``, ``c_seq_agc_to_reacquire``
-   * - DR-17
-     - ``cdr_*32_gear_ramp``, ``*160_cdr_*_wrap``
-     - ``c_cdr_gear_shift_ramp``, ``c_cdr_gear_shift_wrap_up``
-   * - SR-1
-     - ``ctl_*_dsp_reset_inflight``
-     - 
-   * - SR-2
-     - ``ctl_*_apb_reset_far_epoch``
-     - ``c_commit_cancel_apb_reset``, ``c_commit_drain_apb_reset``
-   * - SR-3
-     - ``sr160_cdr_sr_step``, ``ref_selftest``
-     - 
-   * - SR-4
-     - ``*32_adapt_shape_*``
-     - ``c_adapt_zero_tap``
-   * - SR-5
-     - ``*160_seq_fail_*``
-     - ``c_commit_abort_leaving_fail``, ``c_commit_<kind>_in_fail``
-   * - SR-6
-     - ``mlse*_ties``, ``mlse*_tie_pairs``
-     - 
-   * - HS-1, HS-3, HS-4
-     - ``ctl_*_dsp_reset_twice_*``, ``ctl_*_dsp_reset_mid``, ``ctl_*_dsp_reset_inflight``,
-       ``regs_cdc_safety``
-     - ``c_refuse``
-   * - HS-2, HS-5, HS-16
-     - ``ctl_*_dsp_reset_twice_start``, ``ctl_*_apb_reset_dsp_handshake``,
-       ``regs_cdc_answers`` (undecided), ``regs_cdc_answers_bmc`` (fails on HS-17)
-     - ``c_apb_ready_first``
-   * - HS-6, HS-11
-     - ``regs_cdc_safety``
-     - 
-   * - HS-7, HS-14
-     - ``regs_header``, ``ctl_*_snapshot_dsp_reset``, ``ctl_*_hist_dsp_reset``, every
-       ``ctl_*`` test (model of CMD_STATUS, HIST_DATA and the snapshot registers)
-     - 
-   * - HS-8, HS-10, HS-12, HS-13
-     - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_progress``
-     - ``c_torn``, ``c_done_twice``
-   * - HS-9
-     - every test that binds ``stg_commit_ctrl_chk``
-     - 
-   * - HS-15
-     - ``make regs-cdc-cost``
-     - 
-   * - HS-17
-     - ``regs_cdc_answers_bmc`` (fails)
-     - 
-   * - TG-1
-     - ``*160_inservice_commits_*``, ``cdr_*160_track_gear`` (phase error of the second gear
-       at most twice that of the first)
-     - ``c_cdr_gear_shift_locked``
-   * - TG-2, TG-4
-     - none (known issues)
-     - 
-   * - TG-3
-     - ``cdr_*32_noise_hold_*``, ``*_cdr_noise_track_*``
-     - 
-   * - TG-5
-     - ``*160_seq_channel_*``, ``*160_inservice_commits_*``; ``make ser-channels``
-     - 
+The last column of each table in ``doc/design_review.rst`` gives the tests, proofs and cover
+points that cover the finding.
 
 Cover points
 ------------
@@ -597,310 +533,150 @@ own.
      - ``c_adapt_clamp_low``, ``c_adapt_clamp_high``, ``c_adapt_zero_tap``
      - an update held at its lower or upper bound, and a disabled tap written as zero
 
-The table gives the tests that hit each point in one run of the 32-lane benches
-``top_sr32``, ``top_lr32``, ``mon32`` and ``ctl_lr`` built with ``--coverage-user`` added
-to ``VFLAGS`` (``make BUILD=build/cov VFLAGS=... build/cov/<bench>/V<top>``), every test of
-``dv/tests.list`` on those benches run with its own coverage file and read back from it.
-``lr32_seq_los_lr`` (a known failure) stopped before it wrote its file. The 160-lane tests,
-``ctl_sr`` and the ``cdr``, ``mlse``, ``ffe``, ``trim`` and ``adapt`` unit benches were not
-built with coverage. A point hit in one variant counts as hit; the points of the LR-only
-blocks were counted in ``top_lr32``.
+``make coverage`` fails on a point that no run hits, unless ``dv/coverage_gaps.list`` names
+it with its reason. The coverage file of each test in ``build/coverage`` shows which points
+it hit. ``c_cdr_gear_shift_ramp`` needs a gear change on the ramp's own tag, which only the
+clock-recovery unit testbench can drive.
 
-The rows of the 26 points that no test of ``make test`` hit then were filled later from the
-coverage files of the tests added for them (``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``,
-``mon32_hist_commands`` and ``cdr_*32_gear_ramp``), each run alone. The other rows were not
-measured again. ``c_cdr_gear_shift_ramp`` needs a gear change on the ramp's own tag, which
-only the clock-recovery unit testbench can drive. In the product a gear changes with a flip,
-and the first block of the new tag ends the ramp.
+Builds and CI
+-------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
+A bench is one ``vbuild`` line of ``dv/builds.mk`` (name, top module, parameters, sources)
+and serves every line of ``dv/tests.list`` that names its binary. Every test is a make
+target of its own and starts as soon as its bench is built.
 
-   * - cover point
-     - tests that hit it
-   * - ``c_seq_idle_to_wait_signal``
-     - ``lr32_seq_abort_start_lr``, ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr`` and 8 more
-   * - ``c_seq_fail_to_wait_signal``
-     - ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr``, ``sr32_seq_abort_start_sr`` and 1 more
-   * - ``c_seq_wait_signal_to_agc``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
-   * - ``c_seq_wait_signal_to_fail``
-     - ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr``, ``sr32_seq_abort_start_sr`` and 1 more
-   * - ``c_seq_agc_to_wait_signal``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_seq_agc_to_acquire``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
-   * - ``c_seq_agc_to_reacquire``
-     - ``sr32_seq_los_sr``
-   * - ``c_seq_acquire_to_wait_signal``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_seq_acquire_to_ffe``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
-   * - ``c_seq_acquire_to_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_seq_ffe_to_wait_signal``
-     - ``sr32_seq_los_sr``
-   * - ``c_seq_ffe_to_acquire``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_seq_track_to_wait_signal``
-     - ``sr32_seq_los_sr``
-   * - ``c_seq_track_to_reacquire``
-     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``
-   * - ``c_seq_track_to_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_seq_reacquire_to_wait_signal``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_seq_reacquire_to_track``
-     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_los_sr``
-   * - ``c_seq_reacquire_to_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_seq_ffe_to_mlse``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
-   * - ``c_seq_mlse_to_wait_signal``
-     - ``lr32_seq_exits_lr``
-   * - ``c_seq_mlse_to_acquire``
-     - ``lr32_seq_exits_lr``
-   * - ``c_seq_mlse_to_track``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
-   * - ``c_seq_mlse_to_fail``
-     - ``lr32_seq_exits_lr``
-   * - ``c_seq_ffe_to_track``
-     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_bringup_sr_0ppm`` and 3 more
-   * - ``c_commit_coef_in_idle``
-     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 56 more
-   * - ``c_commit_coef_in_track``
-     - ``sr32_inservice_abort_sr``
-   * - ``c_commit_coef_in_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_shape_in_idle``
-     - ``lr32_adapt_shape_lr``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 3 more
-   * - ``c_commit_shape_in_track``
-     - not hit
-   * - ``c_commit_shape_in_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_gear_in_idle``
-     - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 4 more
-   * - ``c_commit_gear_in_track``
-     - ``sr32_inservice_order_sr``
-   * - ``c_commit_gear_in_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_manual_in_idle``
-     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 54 more
-   * - ``c_commit_manual_in_track``
-     - not hit
-   * - ``c_commit_manual_in_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_loop_in_idle``
-     - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_mlse_alpha_lr`` and 17 more
-   * - ``c_commit_loop_in_track``
-     - not hit
-   * - ``c_commit_loop_in_fail``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_seq_gear_in_acquire``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
-   * - ``c_commit_seq_gear_in_reacquire``
-     - ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr``, ``sr32_seq_los_sr``
-   * - ``c_commit_seq_gear_in_track``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr`` and 6 more
-   * - ``c_commit_seq_and_sw_same_cycle``
-     - ``sr32_inservice_order_sr``
-   * - ``c_commit_waits_in_wait_signal``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_waits_in_agc``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_waits_in_acquire``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_waits_in_ffe``
-     - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
-   * - ``c_commit_waits_in_reacquire``
-     - ``sr32_inservice_order_sr``
-   * - ``c_commit_waits_in_track_commit``
-     - ``sr32_inservice_order_sr``
-   * - ``c_commit_abort_leaving_idle``
-     - ``lr32_seq_abort_start_lr``, ``sr32_seq_abort_start_sr``
-   * - ``c_commit_abort_leaving_track``
-     - ``sr32_inservice_abort_sr``
-   * - ``c_commit_abort_leaving_fail``
-     - ``lr32_seq_abort_start_lr``, ``sr32_seq_abort_start_sr``
-   * - ``c_commit_mlse_on_in_idle``
-     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_lr_prbs31_mlse`` and 5 more
-   * - ``c_commit_mlse_on_in_track``
-     - not hit
-   * - ``c_commit_mlse_on_in_fail``
-     - ``lr32_seq_exits_lr``
-   * - ``c_commit_mlse_off_in_idle``
-     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_mlse_switch_lr`` and 1 more
-   * - ``c_commit_mlse_off_in_track``
-     - not hit
-   * - ``c_commit_mlse_off_in_fail``
-     - ``lr32_seq_exits_lr``
-   * - ``c_commit_seq_mlse_on``
-     - ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr``, ``lr32_seq_reset_lr``
-   * - ``c_commit_waits_in_mlse``
-     - ``lr32_seq_exits_lr``
-   * - ``c_commit_flip_pclk_stopped``
-     - ``lr32_commits_lr``, ``sr32_commits_sr``
-   * - ``c_commit_done_pclk_stopped``
-     - ``lr32_commits_lr``, ``sr32_commits_sr``
-   * - ``c_commit_seq_done_pclk_stopped``
-     - not hit
-   * - ``c_reset_dsp_alone``
-     - ``lr32_mon_reset_lr``, ``lr32_reset_dsp_lr``, ``lr32_seq_abort_start_lr`` and 10 more
-   * - ``c_reset_dsp_first_block``
-     - ``lr32_mon_reset_lr``, ``lr32_reset_dsp_lr``, ``lr32_seq_reset_lr`` and 3 more
-   * - ``c_reset_dsp_first_access``
-     - ``lr32_mon_reset_lr``, ``lr32_reset_dsp_lr``, ``lr32_seq_reset_lr`` and 3 more
-   * - ``c_reset_apb_alone``
-     - ``lr32_mon_reset_lr``, ``lr32_reset_apb_lr``, ``lr32_seq_reset_lr`` and 3 more
-   * - ``c_reset_apb_first_access``
-     - ``lr32_mon_reset_lr``, ``lr32_reset_apb_lr``, ``lr32_seq_reset_lr`` and 3 more
-   * - ``c_upd_before_flip_coef``
-     - ``ctl_lr_commit_groups``, ``ctl_lr_drain``, ``ctl_lr_random`` and 3 more
-   * - ``c_upd_before_flip_carry``
-     - ``ctl_lr_commit_groups``, ``ctl_lr_upd_flip``, ``lr32_adapt_bounds_lr`` and 9 more
-   * - ``c_upd_on_flip_coef``
-     - ``ctl_lr_commit_groups``, ``ctl_lr_drain``, ``ctl_lr_random`` and 3 more
-   * - ``c_upd_on_flip_carry``
-     - ``ctl_lr_commit_groups``, ``ctl_lr_random``, ``ctl_lr_upd_flip`` and 11 more
-   * - ``c_upd_after_flip_coef``
-     - ``ctl_lr_drain``, ``ctl_lr_upd_flip``, ``lr32_adapt_flip_lr`` and 1 more
-   * - ``c_upd_after_flip_carry``
-     - ``ctl_lr_random``, ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr`` and 9 more
-   * - ``c_commit_cancel_apb_reset``
-     - ``ctl_lr_apb_reset_copy``, ``ctl_lr_apb_reset_far_epoch``, ``ctl_lr_apb_reset_mid`` and 2 more
-   * - ``c_commit_abort_waiting``
-     - ``ctl_lr_seq_abort``, ``lr32_seq_abort_start_lr``, ``sr32_inservice_abort_sr`` and 1 more
-   * - ``c_commit_abort_ungranted``
-     - ``ctl_lr_seq_abort``
-   * - ``c_commit_drain_apb_reset``
-     - ``ctl_lr_apb_reset_mid``
-   * - ``c_pslverr_unmapped_read``
-     - ``ctl_lr_pslverr``, ``ctl_lr_random``
-   * - ``c_pslverr_unmapped_write``
-     - ``ctl_lr_pslverr``
-   * - ``c_pslverr_read_only``
-     - ``ctl_lr_pslverr``
-   * - ``c_pslverr_commit_busy``
-     - ``ctl_lr_back_to_back``, ``ctl_lr_pslverr``, ``ctl_lr_random``
-   * - ``c_pslverr_commit_not_ready``
-     - ``ctl_lr_apb_reset_done``, ``ctl_lr_apb_reset_mid``, ``ctl_lr_dsp_reset_done`` and 7 more
-   * - ``c_pslverr_commit_empty_mask``
-     - ``ctl_lr_pslverr``
-   * - ``c_pslverr_commit_active_bank``
-     - ``ctl_lr_back_to_back``, ``ctl_lr_pslverr``, ``ctl_lr_random``
-   * - ``c_pslverr_cmd_busy``
-     - ``ctl_lr_cmd``, ``ctl_lr_random``
-   * - ``c_pslverr_cmd_not_ready``
-     - ``ctl_lr_pslverr``, ``lr32_mon_reset_lr``, ``lr32_seq_reset_lr`` and 2 more
-   * - ``c_pslverr_hist_busy``
-     - ``ctl_lr_hist``, ``ctl_lr_random``
-   * - ``c_pslverr_hist_not_ready``
-     - ``ctl_lr_pslverr``, ``lr32_mon_reset_lr``, ``sr32_mon_reset_sr``
-   * - ``c_pslverr_bank_active``
-     - ``ctl_lr_back_to_back``, ``ctl_lr_pslverr``, ``ctl_lr_random``
-   * - ``c_pslverr_bank_locked``
-     - ``ctl_lr_pslverr``, ``ctl_lr_random``
-   * - ``c_pslverr_shadow_locked``
-     - ``ctl_lr_pslverr``, ``ctl_lr_random``
-   * - ``c_irq_commit_set``
-     - ``ctl_lr_apb_reset_copy``, ``ctl_lr_apb_reset_done``, ``ctl_lr_apb_reset_far_epoch`` and 73 more
-   * - ``c_irq_commit_clear``
-     - ``ctl_lr_apb_reset_far_epoch``, ``ctl_lr_commit_groups``, ``ctl_lr_random`` and 22 more
-   * - ``c_irq_los_set``
-     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 16 more
-   * - ``c_irq_los_clear``
-     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 13 more
-   * - ``c_irq_lol_set``
-     - ``ctl_lr_random``, ``lr32_cdr_lr_slip``, ``lr32_mlse_precode_noise_lr`` and 8 more
-   * - ``c_irq_lol_clear``
-     - ``ctl_lr_random``, ``lr32_cdr_lr_slip``, ``lr32_mon_hist_lr`` and 5 more
-   * - ``c_irq_bringup_done_set``
-     - ``ctl_lr_random``, ``lr32_seq_bringup_lr_0ppm``, ``lr32_seq_fail_lr`` and 7 more
-   * - ``c_irq_bringup_done_clear``
-     - ``ctl_lr_random``, ``sr32_inservice_abort_sr``, ``sr32_inservice_order_sr`` and 1 more
-   * - ``c_irq_bringup_fail_set``
-     - ``ctl_lr_random``, ``lr32_seq_abort_start_lr``, ``lr32_seq_fail_lr`` and 2 more
-   * - ``c_irq_bringup_fail_clear``
-     - ``ctl_lr_random``, ``lr32_seq_fail_lr``, ``sr32_seq_fail_sr``
-   * - ``c_irq_prbs_set``
-     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 10 more
-   * - ``c_irq_prbs_clear``
-     - ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events``, ``ctl_lr_random`` and 2 more
-   * - ``c_irq_hist_full_set``
-     - ``ctl_lr_random``, ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
-   * - ``c_irq_hist_full_clear``
-     - ``ctl_lr_random``, ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
-   * - ``c_irq_set_wins_clear``
-     - ``ctl_lr_commit_groups``, ``ctl_lr_irq_set_clear``, ``ctl_lr_pclk_stop_events`` and 23 more
-   * - ``c_mlse_on_lookahead_span``
-     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_lr_prbs31_mlse`` and 8 more
-   * - ``c_mlse_on_warmup_span``
-     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_lr_prbs31_mlse`` and 8 more
-   * - ``c_mlse_off_lookahead_span``
-     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_mlse_switch_lr`` and 1 more
-   * - ``c_mlse_off_warmup_span``
-     - ``lr32_commits_lr``, ``lr32_latency_lr``, ``lr32_mlse_switch_lr`` and 1 more
-   * - ``c_cdr_wrap_up``
-     - ``lr32_cdr_lr_slip``, ``lr32_seq_bringup_lr_0ppm``, ``sr32_adapt_bounds_sr`` and 25 more
-   * - ``c_cdr_wrap_down``
-     - ``lr32_adapt_bounds_lr``, ``lr32_adapt_cursor_lr``, ``lr32_adapt_flip_lr`` and 53 more
-   * - ``c_cdr_gear_shift_locked``
-     - ``lr32_cdr_lr_slip``, ``lr32_commits_lr``, ``lr32_latency_lr`` and 12 more
-   * - ``c_cdr_gear_shift_wrap_up``
-     - not hit
-   * - ``c_cdr_gear_shift_wrap_down``
-     - not hit
-   * - ``c_cdr_gear_shift_ramp``
-     - ``cdr_lr32_gear_ramp``, ``cdr_sr32_gear_ramp``
-   * - ``c_hist_read_counting``
-     - ``lr32_mon_hist_lr``, ``mon32_hist_reads``, ``sr32_mon_hist_sr``
-   * - ``c_hist_read_same_bin``
-     - ``mon32_hist_reads``
-   * - ``c_hist_read_deferred``
-     - ``lr32_mon_hist_lr``, ``mon32_hist_reads``, ``sr32_mon_hist_sr``
-   * - ``c_hist_read_waits``
-     - ``lr32_mon_hist_lr``, ``sr32_mon_hist_sr``
-   * - ``c_hist_read_clearing``
-     - ``mon32_hist_commands``
-   * - ``c_hist_deferred_merge``
-     - ``mon32_hist_reads``
-   * - ``c_hist_run_clearing``
-     - ``mon32_hist_commands``
-   * - ``c_hist_stop_clearing``
-     - ``mon32_hist_mode1``
-   * - ``c_hist_run_and_stop``
-     - ``mon32_hist_commands``
-   * - ``c_hist_full``
-     - ``lr32_mon_hist_lr``, ``mon32_hist_saturate``, ``sr32_mon_hist_sr``
-   * - ``c_prbs7_lock``
-     - ``lr32_mon_prbs7_lr``, ``mon32_prbs7``, ``mon32_prbs7_loss`` and 1 more
-   * - ``c_prbs7_loss``
-     - ``lr32_mon_prbs7_lr``, ``mon32_prbs7_loss``, ``sr32_mon_prbs7_sr``
-   * - ``c_prbs15_lock``
-     - ``lr32_mon_prbs15_lr``, ``mon32_prbs15``, ``mon32_prbs15_loss`` and 1 more
-   * - ``c_prbs15_loss``
-     - ``lr32_mon_prbs15_lr``, ``mon32_prbs15_loss``, ``sr32_mon_prbs15_sr``
-   * - ``c_prbs31_lock``
-     - ``lr32_mon_irq_lr``, ``lr32_mon_prbs31_lr``, ``lr32_mon_reset_lr`` and 5 more
-   * - ``c_prbs31_loss``
-     - ``lr32_mon_prbs31_lr``, ``mon32_prbs_loss``, ``sr32_mon_prbs31_sr``
-   * - ``c_prbs_disable_in_sync``
-     - ``lr32_mon_prbs15_lr``, ``lr32_mon_prbs31_lr``, ``lr32_mon_prbs7_lr`` and 6 more
-   * - ``c_prbs_clear_in_sync``
-     - ``lr32_mon_prbs15_lr``, ``lr32_mon_prbs31_lr``, ``lr32_mon_prbs7_lr`` and 8 more
-   * - ``c_adapt_clamp_low``
-     - ``lr32_adapt_bounds_lr``, ``sr32_adapt_bounds_sr``
-   * - ``c_adapt_clamp_high``
-     - ``lr32_adapt_bounds_lr``, ``sr32_adapt_bounds_sr``
-   * - ``c_adapt_zero_tap``
-     - ``lr32_adapt_shape_lr``, ``sr32_adapt_shape_sr``
+* Every target uses one job per core unless ``-j`` is given, and the C++ compiles of all
+  benches share those jobs. ``make test`` starts the five 160-lane benches
+  (``CHAIN_BENCHES`` in the ``Makefile``, longest first) first, each in a make of its own,
+  so that their compiles and tests follow their Verilation at once. In one make they would
+  wait until every other bench had started to build.
+* The test tasks carry ``/*verilator no_inline_task*/``, which keeps each task a function
+  of its own. Inlined into the initial block, the 16-lane LR top level had one function of
+  587,000 lines that gcc built in about 6 GB.
+* Every bench links ``dv/tb/stg_main.cpp``, so a failed check ends the run with exit
+  status 1 and the coverage of a failing run is still written. Precompiled headers and
+  objects are removed after each link, which keeps a full build under about 2 GB.
+* The compiles go through ccache when it is installed, with the cache in ``build/ccache``.
+  The model class of a bench is defined for the simulation main alone
+  (``dv/tb/stg_main.mk``), so Verilator's runtime files compile once for each set of
+  flags, and a mutant copy shares the cache of the main build.
+* Benches with long runs build at ``-O1``. ``top_lr16`` and ``mon160`` build at ``-O0``,
+  because their short runs cost less than the extra compile time.
+* ``make bench-times`` prints the Verilation, compile and run times of the last build.
+  ``.ci/run`` ends each step with its wall time and the CPU time of everything it ran.
+
+.. csv-table:: Bench builds, wall and CPU seconds (``make bench-times``, clean-clone ``.ci/run`` on six cores, not rerun on this tree)
+   :header: "bench", "tests", "longest function, lines", "Verilation", "C++ compile", "test runs"
+
+   "``adapt_conv_lr32``", "2", "11,836", "34, 33", "209, 216", "23, 23"
+   "``adapt_conv_sr32``", "2", "8,143", "18, 17", "109, 110", "10, 10"
+   "``adapt_lr32``", "3", "11,550", "1, 1", "40, 42", "10, 10"
+   "``adapt_sr32``", "3", "6,488", "0, 0", "40, 40", "10, 10"
+   "``cdr_lr160``", "10", "35,920", "29, 29", "198, 199", "186, 180"
+   "``cdr_lr32``", "20", "7,951", "10, 9", "131, 129", "157, 154"
+   "``cdr_sr160``", "10", "35,920", "19, 18", "151, 151", "172, 167"
+   "``cdr_sr32``", "20", "8,602", "7, 6", "119, 119", "148, 145"
+   "``ctl_lr``", "23", "5,868", "2, 2", "57, 55", "16, 16"
+   "``ctl_sr``", "23", "5,868", "2, 2", "61, 61", "15, 15"
+   "``env``", "1", "4,734", "0, 0", "56, 54", "36, 35"
+   "``ffe_lr16``", "6", "4,922", "2, 2", "55, 56", "3, 3"
+   "``ffe_lr32``", "6", "4,922", "3, 3", "55, 60", "4, 4"
+   "``ffe_sr16``", "6", "3,001", "1, 1", "49, 51", "1, 1"
+   "``mlse16``", "12", "10,069", "11, 10", "88, 88", "88, 87"
+   "``mlse32``", "12", "10,069", "14, 13", "104, 104", "169, 167"
+   "``mon160``", "4", "4,064", "392, 380", "57, 55", "0, 0"
+   "``mon32``", "12", "3,741", "9, 9", "50, 49", "4, 4"
+   "``ref``", "1", "109,399", "7, 7", "115, 111", "19, 19"
+   "``regs_header``", "1", "5,868", "1, 1", "50, 51", "0, 0"
+   "``top_lr16``", "2", "17,189", "22, 22", "283, 330", "9, 9"
+   "``top_lr160``", "45", "35,408", "507, 492", "400, 691", "1421, 1395"
+   "``top_lr32``", "33", "17,189", "45, 43", "332, 386", "210, 204"
+   "``top_sr160``", "36", "36,967", "408, 399", "191, 277", "543, 529"
+   "``top_sr32``", "33", "10,056", "23, 22", "213, 237", "115, 112"
+   "``trim16``", "1", "1,857", "1, 1", "44, 44", "0, 0"
+
+Coverage
+--------
+
+Every bench is built with ``--coverage-line`` and ``--coverage-user``, and every run writes
+``build/coverage/<test>.dat``. ``make coverage`` builds nothing. It merges the runs of the
+last ``make test`` per variant with ``verilator_coverage`` (a bench named for one variant
+counts for that variant only) and sums the lines and branches hit over the instances of
+every file of the shipped RTL (``rtl/stg_pam4rx_lr.f`` or ``rtl/stg_pam4rx_sr.f`` without
+``rtl/sva``). It fails under 90 percent of the lines or branches of either variant, on a
+cover point that no run hits unless ``dv/coverage_gaps.list`` names it, on a shipped file
+without coverage points and on a missing or unparsed coverage file. Every exclusion is a
+line of ``dv/coverage_exclusions.txt`` with its reason.
+
+Mutants
+-------
+
+Each row of ``dv/mutants/mutants.tsv`` is a one-line fault. ``make mutants`` applies it to a
+copy of the tree, builds only the benches of the tests that ``dv/mutants/unit_tests.txt``
+gives for its unit, with the flags and the compiler cache of the main build, and runs those
+tests in order until one fails. A unit's first test is the one that killed most of its rows
+in the last run. A row is killed only when a test fails, and a build error or a time-out is
+reported as not run. Rows in ``dv/formal/equivalent_mutants.list`` are reported as proved
+and rows in ``dv/mutants/waived.list`` as waived, without a run. A row whose line has moved
+is followed from the commit that added it, so the clone needs its history.
+``dv/formal/mutant_eqy.sh`` (eqy) and ``dv/formal/mutant_equiv.sh`` (Yosys equivalence
+passes) prove rows equivalent and run outside CI.
+
+.. csv-table:: Outcome of each row
+   :header: "id", "unit", "outcome"
+   :widths: 8 18 74
+
+   "M01", "``stg_apb_regs``", "killed by ``ctl_lr_reg_access``"
+   "M02", "``stg_apb_regs``", "killed by ``ctl_lr_reg_access``"
+   "M03", "``stg_apb_regs``", "killed by ``ctl_lr_reg_access``"
+   "M04", "``stg_apb_regs``", "killed by ``ctl_lr_pslverr``"
+   "M05", "``stg_commit_ctrl``", "killed by ``ctl_lr_reg_access``"
+   "M07", "``stg_commit_ctrl``", "killed by ``ctl_lr_pslverr``"
+   "M08", "``stg_commit_ctrl``", "killed by ``ctl_lr_seq_commit``"
+   "M09", "``stg_trim``", "killed by ``trim16_random``"
+   "M10", "``stg_trim``", "killed by ``trim16_random``"
+   "M11", "``stg_trim``", "killed by ``trim16_random``"
+   "M12", "``stg_ffe``", "proved equivalent with the Yosys equivalence passes (LR and SR), for main cursors 0 to NT - 1"
+   "M13", "``stg_ffe``", "proved equivalent with eqy"
+   "M14", "``stg_ffe``", "killed by ``ffe_lr16_shapes``"
+   "M15", "``stg_ffe``", "proved equivalent with eqy"
+   "M16", "``stg_slicer``", "proved equivalent with eqy"
+   "M17", "``stg_slicer``", "proved equivalent with the Yosys equivalence passes"
+   "M18", "``stg_slicer``", "killed by ``cdr_sr32_acquire_0ppm``"
+   "M19", "``stg_slicer``", "killed by ``cdr_sr32_acquire_0ppm``"
+   "M20", "``stg_cdr``", "killed by ``cdr_sr32_acquire_0ppm``"
+   "M21", "``stg_cdr``", "killed by ``cdr_sr32_slip``"
+   "M22", "``stg_cdr``", "killed by ``cdr_sr32_acquire_0ppm``"
+   "M23", "``stg_cdr``", "killed by ``cdr_sr32_acquire_0ppm``"
+   "M24", "``stg_decode``", "proved equivalent with the Yosys equivalence passes (LR and SR)"
+   "M25", "``stg_decode``", "killed by ``sr32_sr_prbs31``"
+   "M26", "``stg_decode``", "killed by ``sr32_latency_sr``"
+   "M27", "``stg_mlse``", "waived"
+   "M28", "``stg_mlse``", "killed by ``mlse16_random``"
+   "M30", "``stg_mlse``", "killed by ``mlse16_random``"
+   "M31", "``stg_adapt``", "killed by ``adapt_lr32_random``"
+   "M32", "``stg_adapt``", "killed by ``adapt_lr32_random``"
+   "M33", "``stg_adapt``", "killed by ``adapt_lr32_random``"
+   "M34", "``stg_adapt``", "killed by ``adapt_lr32_random``"
+   "M35", "``stg_monitor``", "killed by ``mon32_hist_back_to_back``"
+   "M36", "``stg_monitor``", "killed by ``mon32_hist_back_to_back``"
+   "M37", "``stg_monitor``", "killed by ``mon32_prbs7``"
+   "M38", "``stg_monitor``", "killed by ``mon32_hist_back_to_back``"
+   "M39", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
+   "M40", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
+   "M41", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
+   "M42", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
+
+M06 and M29 left the table with the lines they changed. M27 is waived: the reset value of
+``previous_valid_1`` meets only ``valid[1]``, which is also reset, so the window valid is 0
+on the first cycle after reset either way. Its equivalence run on the 16-lane MLSE stopped
+on the memory cells of the forward units, so it is not proved. M38 adds histogram RAM reads
+whose data is never taken, and ``a_ram_read_taken`` of the histogram checker kills it.
 
 Gaps
 ----
 
-These cases of the plan have no test, or no test that hits their cover point in the benches
-measured above.
+These cases of the plan have no test, or no test that hits their cover point.
 
 .. list-table::
    :header-rows: 1
@@ -908,22 +684,15 @@ measured above.
 
    * - case
      - state
-   * - a software commit of each kind flipping in TRACK
-     - only ``*160_inservice_commits_*`` commit every kind in TRACK, and the 160-lane
-       benches were not built with coverage. At 32 lanes that test fails its own rule that the
-       reference window hold 50 errors, so it is not in the list at that size
-   * - a gear shift on a phase-code wrap at -200 ppm (the wrap from 0 to 127)
-     - no test. ``*160_cdr_*_wrap`` cover +200 ppm only and were not measured; at 32
-       lanes no gear shift of that test lands on a wrap in its 48 tries
-   * - a sequencer commit ending with ``pclk`` stopped
-     - only ``*160_inservice_pclk_*``, not measured; the 32-lane run of that test fails
-       its error-window rule
+   * - a software commit cancelled by an APB reset while the synchronized APB flag is high
+       (``c_commit_cancel_apb_reset``)
+     - unreachable at the specified clocks, listed in ``dv/coverage_gaps.list``
    * - loss of signal during an escape ramp (design review DR-16)
      - no test
    * - the hold of adapted taps in REACQUIRE (design review DR-13)
-     - not observed; the in-service abort tests freeze the adaptation engine
-   * - the 160-lane tests and the ``ser`` group
-     - not run with coverage; their cover points are counted from the 32-lane benches only
+     - not observed, because the in-service abort tests freeze the adaptation engine
    * - the MLSE latency on noisy blocks
-     - simulation only (``a_decision_latency``); the blocks of ``mlse_data`` are
+     - simulation only (``a_decision_latency``), because the blocks of ``mlse_data`` are
        noiseless
+   * - sinusoidal jitter above 1.06 MHz, and the good-window limits of lock under jitter
+     - no test (design review TG-2 and TG-4)

@@ -1,0 +1,119 @@
+Implementation notes
+====================
+
+The design is synthesized and laid out with the OpenROAD flow on ASAP7. ``FLOW_HOME``
+must point to the flow. None of these runs is part of CI.
+
+Synthesis and timing
+--------------------
+
+``make timing`` synthesizes single units and times them at the slow (SS) and fast (FF)
+corners. ``make synth`` synthesizes a whole variant (``SYNTH_LANES``, 160 by default,
+``VARIANTS="lr sr"``) with every repeated unit mapped once as a module, and times the
+linked netlist at both corners with ``clk_dsp`` at 332.03 MHz and ``pclk`` at 200 MHz.
+Both use ideal clocks and no wires, so their slack is not a layout result.
+
+* LR timing at 160 lanes needs about 13.5 GB. ``make synth`` runs each step under a 16 GB
+  address space limit, and ``SYNTH_STEPS=sta`` repeats the timing alone on the last
+  netlist. SR synthesis took 45 minutes and 3.8 GB for timing, LR 45 minutes and 13.5 GB.
+* The FFE taps and window select, the trim's zeroing valid and the decode's output valid,
+  order fields and (LR) source and precoding enables have one register copy per 16 lanes,
+  kept through synthesis like the slicer's set-derived registers. Without them every FFE
+  coefficient bit drove all 160 lanes, far beyond the slew and load limits. The LR figures
+  of ``make synth`` were not rerun with the copies.
+* In SR the precoding enable is still read combinationally from the set of the slicer's
+  output tag, and the 160-lane input register zeroes the block with ``adc_valid`` straight
+  from its port.
+* The ``make timing`` figures were measured with 10 percent of the DSP period on the unit
+  ports, before the SDC gave each side of a unit port half the period, and were not rerun.
+
+.. csv-table:: Cells and area per unit at 160 lanes (``make synth``, instances times cells, area of one instance in µm²)
+   :header: "unit", "SR", "LR"
+
+   "top level (units not kept as modules)", "350,236, 44,188.8", "381,548, 48,817.8"
+   "FFE lane", "160 x 4,552, 567.8", "160 x 13,875, 1,725.4"
+   "slicer lane", "160 x 1,586, 177.1", "160 x 1,586, 174.5"
+   "slicer prefix", "28,184, 2,660.6", "28,184, 2,660.6"
+   "loop filter", "2,842, 335.4", "2,751, 322.8"
+   "eye state, slip classifier and escape ramp", "949, 119.3", "949, 119.3"
+   "PRBS checker", "4,739, 719.4", "4,620, 706.6"
+   "histogram", "941, 397.1", "934, 396.6"
+   "MLSE branch metrics", "", "12 x 28,296, 3,430.8"
+   "MLSE product trees (two halves)", "", "12 x 33,918, 3,955.0 and 12 x 34,777, 4,087.5"
+   "MLSE forward and backward", "", "10 x 34,930, 5,927.9 and 10 x 35,632, 6,156.5"
+   "MLSE decision", "", "10 x 13,402, 1,570.3"
+   "total", "1,369,971, 167,608.1", "4,896,278, 631,229.7"
+
+The LR column predates the FFE register copies. The MLSE product trees take about 4,900
+cells per product. Their first stage holds two min-plus levels and the second the octet
+level and the edge minimum, so there is no register between single levels left to remove.
+Of the 10,464 cells of the metric line, 3,072 are buffers on its output ports.
+
+Layout
+------
+
+``make pnr`` lays out the units of ``syn/pnr_units.txt`` one at a time at 16 lanes, from
+``syn/config.mk`` and ``syn/constraint.sdc``, through detailed routing, fill and the final
+report of the flow. ``syn/pnr_table.sh`` tabulates the routed results and fails while any
+unit is missing. The flow gets ``PNR_THREADS`` threads (three by default). Two runs with
+disjoint ``UNITS`` patterns can share the build folder, because every unit has its own
+folders.
+
+* Each unit is elaborated flat by ``syn/synth_elab.tcl``, the script of ``make synth``. A
+  unit with interface ports is laid out through its flat-port view in ``syn/units`` or
+  ``dv/formal``.
+* The units are the modules that ``make synth`` keeps and the parts of its top level. The
+  trim is split into one lane group (``stg_trim_lanes``) and its tables, statistics,
+  tracking and AGC (``stg_trim_track``). The input register, the CTLE code and the status
+  and event logic are ``stg_core_glue``. The FFE's valid and tag pipeline and the MLSE's
+  block control, reference products and sample registers are in no unit.
+* The core is filled to 40 percent unless the port bits need more perimeter. The die is
+  then square with 0.12 µm of edge per port bit. Most units take both configuration sets as
+  ports (959 bits each), so their dies are set by the pins.
+* A unit port can meet logic of the neighbouring unit on both sides, so the SDC gives each
+  side half the DSP period. The variant tops and the APB ports keep 10 percent. A port whose
+  far end is a register can take an uneven split from the SDC's port budget table, keyed by
+  design and port, whose two ends add up to one period. The table holds ``sw_abort``, which
+  the sequencer launches from a register and the register file passes through the flip
+  decision to ``flip`` and ``seq_flip``.
+* Slack is that of the routed design with extracted parasitics and propagated clocks at WC
+  (SS libraries) and BC (FF libraries). DRC is the detailed router's final violation count,
+  and a net with two or more pins but no wire counts as unrouted. The report lists the worst
+  path from an input port to each output port (``through`` lines of ``pnr_report.log``).
+
+The layout table of the README was not rerun on this tree for any unit. The changes since
+do not touch the units in it, and for the SR FFE lane and the monitors the synthesized
+netlists were compared and are identical.
+
+Two units fail:
+
+* ``stg_regs_flat`` stops in clock tree synthesis. The hold repair starts at -303.8 ps on
+  4,554 endpoints, inserts 7,924 buffers and stops at the flow's buffer limit (RSZ-0060)
+  with -96.6 ps left. The minimum input delay of 20 ps is taken from the ideal clock edge,
+  while the unit's flops see the clock after its tree, so every short input path needs the
+  tree's latency in buffers. Its setup slack after placement is +421.5 ps at WC.
+* ``stg_trim_lanes`` misses setup by 1,252.5 ps at WC on the path from ``offset`` through
+  the offset subtraction and the slice logic to ``trimmed``, about 1,250 ps of logic that the
+  even split leaves no time for. ``offset`` comes from the tracking registers of
+  ``stg_trim_track``, so it needs a port budget or a register.
+
+The sequencer's end of ``sw_abort`` was timed on its synthesized netlist only, at +203 ps
+of slow-corner setup slack (OpenSTA with ``syn/sta.tcl``). Each trim part synthesizes to
+under 40,000 cells at 16 lanes (16,141 for the lane group and 24,920 for the tables and
+tracking).
+
+Gate level
+----------
+
+``make gate`` synthesizes both variants at 16 lanes with the script of ``make synth`` and
+keeps the two core wires that the top-level testbench observes (``u_core.flip`` and
+``u_core.in_tag``, through ``SYN_OBSERVE``). The histogram's RAM macro has a behavioural
+model in ``dv/gate``.
+
+* Icarus runs the whole netlist of each variant with the platform's cell models, whose
+  flops power up unknown, and checks the control outputs after reset. The LR run takes
+  about 2.6 minutes and 7.5 GB.
+* Verilator has no UDPs, so for PRBS31 the cells are modelled from the functions of their
+  Liberty views, and the SR top-level testbench runs ``sr_prbs31`` on the netlist with its
+  reference model. The bench takes about 9 minutes and 4.3 GB to Verilate and 28 minutes to
+  compile on two jobs. No LR bench is built on the netlist.
