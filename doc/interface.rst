@@ -1336,8 +1336,6 @@ detector block's tag, ``sh(x, K) = floor(x * 2^(16 - K))`` for K = 0 to 31:
    pi_code = theta[22:16], registered once more
 
 The integral step ``i`` is exact for every ``ki``, so small detector sums accumulate.
-A step floored to the LSB of ``f`` turns every sum below ``2^(ki - 16)`` into 0 or -1,
-which with ``ki`` = 25 left a static phase error of about 4 codes.
 
 ``r`` is the escape ramp (``esc_step << 12`` while a ramp applies to the block, else 0),
 and the slips are those classified when the same block is taken in (see `Eye runs and
@@ -1382,7 +1380,7 @@ The eye state ``E`` (1 open, 0 closed, reset 0) is updated on blocks 7 and later
 On blocks 0 to 6 ``E`` holds, so a partly filled sum never opens the eye. Blocks that are
 not taken in leave ``W``, ``E``, the fill count and the run state unchanged and do not
 enter the sum or the delay. A single block of 16 lanes cannot tell a noisy eye from a
-closed one (see `Measured eye and detector under noise`_), so the sum is taken over 128
+closed one, so the sum is taken over 128
 lane decisions.
 
 An open run is a sequence of classified blocks with ``E = 1`` after them, and a closed run
@@ -1496,23 +1494,11 @@ last update and no later one. The fall of lock is the loss-of-lock event. Requir
 window free of slips and an open eye keeps lock from being declared, or held, while the
 loop slips cycles or sits on a false zero.
 
-The acquisition defaults ``ki`` = 21 and ``lock_pd_thr`` = 128 were chosen from runs of
-the clock-recovery unit testbench at 160 lanes, ±200 ppm and 0.1 UI of sinusoidal jitter
-at 10^-5 of the symbol rate (531 kHz), from start codes 0 and 64:
-
-* After the last slip that the aid acts on, the proportional path carries the remaining
-  frequency error, so the window mean of ``pd_in`` is about that error times 2^kp. The
-  integral path removes the error with a time constant of about 2^(ki - kp) cycles.
-* With ``ki`` = 22 and ``lock_pd_thr`` = 64 lock came in the eighth window, after 8,208
-  cycles (SR) and 8,209 (LR) at both signs, past ``t_acq``. In the traced runs (SR at
-  +200 ppm, LR at both signs) the mean stayed above 64 until the fifth to seventh window.
-* With ``ki`` = 21 the mean falls below 64 by the third or fourth window. The jitter that
-  the loop does not follow within a window then adds up to 94 to the mean in both
-  variants, so a threshold of 64 still failed two of the first four or five settled
-  windows in each run.
-* With both defaults lock came after at most 4,113 cycles at +200 ppm and 5,137 at
-  -200 ppm, and the unit testbench's other acquisitions at 32 and 160 lanes (0, ±200 and
-  ±300 ppm, escapes, slips) still lock within 8,192 cycles.
+With the acquisition defaults ``ki`` = 21 and ``lock_pd_thr`` = 128 the loop locks within
+``t_acq`` at ±200 ppm with 0.1 UI of sinusoidal jitter at 531 kHz. After the last slip that
+the aid acts on, the proportional path carries the remaining frequency error, so the window
+mean of ``pd_in`` is about that error times 2^kp. The integral path removes the error with a
+time constant of about 2^(ki - kp) cycles.
 
 Tracking gear
 ~~~~~~~~~~~~~
@@ -1523,123 +1509,20 @@ holds to the phase-code step bound, and in the frequency aid, which is off.
 
 In lock the TRACK commit therefore does not change the loop's response. It sets the clamp
 and turns off the frequency aid and with it the escape ramp, which runs only with
-``faid_en`` 1. Both are still needed in service. Under 3.0 codes rms of noise and 531 kHz
-jitter at 160 lanes the largest ``|pd_in|`` was 1,745, below the 4,096 at which ``p``
-reaches ``pmax`` 16, but under 4.25 MHz jitter 8 percent of the blocks exceed it, and only
-the clamp then keeps the phase-code step within its bound. With the aid off, a slip
-classified in service does not step ``f``, and a closed eye ends lock and reaches the
-escape ramp only after REACQUIRE has committed the acquisition gear.
+``faid_en`` 1. Both are still needed in service. Strong jitter can drive ``|pd_in|`` past
+the 4,096 at which ``p`` reaches ``pmax`` 16 (8 percent of the blocks under 0.1 UI at
+4.25 MHz and 160 lanes), and only the clamp then keeps the phase-code step within its
+bound. With the aid off, a slip classified in service does not step ``f``, and a closed eye
+ends lock and reaches the escape ramp only after REACQUIRE has committed the acquisition
+gear.
 
-The proportional gain sets how closely the loop follows sinusoidal jitter, and the jitter of
-the error-rate requirement (0.1 UI at 531 kHz) lies above the bandwidth of the earlier
-preset (``kp`` 14, ``ki`` 25). That preset left about half the jitter as phase error, so the
-slicer error rose after the TRACK commit and the learning curves of the bring-up tests
-failed the no-rise rule (see `Convergence`_).
-
-We chose the preset from runs of the clock-recovery unit testbench, which locks in the
-acquisition gear, flips to the candidate and applies the jitter at one frequency after
-the other. These are the ``cdr_*_track_jitter*`` tests of ``make test``, run with the
-candidate given by ``+kp_trk`` and ``+ki_trk`` and at 32 lanes with one frequency a run
-(``+sj_per_symbol``). The phase error is the sampling phase against the eye centre on
-every cycle of the 16 watched lock windows, and the mean ``|e|`` is taken over every lane
-of every slicer block in them. Up to 1.06 MHz the loop followed the jitter about equally
-at 32 and 160 lanes. Above about 1 MHz the loop delay of about 20 cycles, 3,200 symbols at
-160 lanes against 640 at 32 lanes, makes the 160-lane loop amplify the jitter. Without
-noise its phase error was 11.13 codes rms at 2.13 MHz and 18.29 at 3.19 MHz against the
-9.05 codes of the jitter itself.
-
-.. list-table:: Tracking gear under 0.1 UI of sinusoidal jitter, preset taps, no noise
-   :header-rows: 1
-
-   * - run
-     - ``kp``, ``ki``
-     - phase error rms at 170 kHz, 531 kHz and 1.06 MHz (codes)
-     - mean ``|e|`` without jitter and at 531 kHz
-     - largest window mean of ``pd_in``
-   * - LR, 32 lanes, 0 ppm (``cdr_lr32_track_jitter``)
-     - 14, 25
-     - 2.33, 6.62, 8.61
-     - 0.91, 2.42
-     - 310
-   * -
-     - 13, 23
-     - 0.88, 3.79, 6.87
-     - 0.91, 1.59
-     - 172
-   * -
-     - 12, 23
-     - 0.67, 1.92, 3.77
-     - 0.91, 1.12
-     - 89
-   * -
-     - 12, 21
-     - 0.42, 1.53, 3.92
-     - 0.91, 1.05
-     - 93
-   * - SR, 32 lanes, 0 ppm (``cdr_sr32_track_jitter``)
-     - 14, 25
-     - 2.78, 7.30, 8.84
-     - 1.20, 2.40
-     - 292
-   * -
-     - 13, 23
-     - 1.03, 4.48, 7.55
-     - 1.20, 1.73
-     - 171
-   * -
-     - 12, 23
-     - 0.74, 2.26, 4.37
-     - 1.20, 1.34
-     - 87
-   * -
-     - 12, 21
-     - 0.46, 1.84, 4.66
-     - 1.20, 1.29
-     - 95
-   * - LR, 160 lanes, +200 and -200 ppm (``cdr_lr160_track_jitter_p200``, ``_m200``)
-     - 14, 25
-     - 2.42, 6.60, 9.72
-     - 1.00, 2.43
-     - 412
-   * -
-     - 12, 21
-     - 0.69, 2.01, 4.27
-     - 1.00, 1.20
-     - 96
-   * - SR, 160 lanes, +200 and -200 ppm (``cdr_sr160_track_jitter_p200``, ``_m200``)
-     - 12, 21
-     - 0.75, 2.37, 4.98
-     - 1.24, 1.39
-     - 96
-
-Every run held lock on every cycle, with no slip and no symbol error. At 32 lanes ``kp``
-11 followed the jitter more closely still (LR 0.81 codes rms at 531 kHz with ``ki`` 20).
-We did not take it, because it was run neither at 160 lanes nor with noise. At 160 lanes
-``kp`` 11 (``ki`` 20) runs in a limit cycle held by the clamp, with 7.25 codes rms of phase
-error under 3.0 codes rms of noise and no jitter, so a tracking gear must keep ``kp`` at 12
-or above.
-
-Less phase wander under noise was the reason for a slower tracking gear, and the gain it
-buys is small. At 32 lanes, 0 ppm and no jitter, with 3.0 codes rms of noise in LR and 3.6
-in SR, the phase error was 0.27 and 0.41 codes rms with ``kp`` 14, ``ki`` 25, and 0.39 and
-0.52 with ``kp`` 12, ``ki`` 21 (the same with ``pmax`` 64), against 1.5 to 7 codes of the
-jitter above. At 160 lanes, +200 ppm and 3.0 codes rms in LR (``cdr_lr160_track_jitter_p200``
-with ``+sj_ui=0``) it was 0.36 and 0.59 codes rms. With 0.1 UI of 531 kHz jitter and noise
-together (``cdr_*32_noise_hold_*`` with the candidate) the slicer symbol error rate at +200 ppm fell from 1.03e-3 to 2.75e-4
-in LR at 2.7 codes rms and from 9.93e-4 to 5.67e-4 in SR at 3.45 codes rms, and in LR at
-0 ppm and 3.05 codes rms from 3.08e-3 to 1.24e-3. At the top level six of the ten bring-up
-runs on the channels of other loss (``*160_seq_channel_*``) now keep the convergence rules,
-where none did with the earlier preset. The other four converge 1,500 to 4,400 cycles late,
-after a rise of the slicer error that follows the end of FFE.
-
-The loss-of-lock default ``lol_pd_thr`` = 768 came from the same runs with the earlier
-preset, whose largest window means were about 410 at 160 lanes (170 kHz) and 310 at 32 lanes
-(531 kHz). With the earlier default of 256, lock fell on windows without a slip, with the eye
-open and the decisions error-free. The tracking preset brings the largest means below 100,
-so 768 stays. ``lock_pd_thr`` stays at 128, which is now above the tracking gear's window
-means under the specified jitter, so lock that falls while tracking can return in that gear
-as well as after REACQUIRE commits the acquisition gear. The slip and eye conditions, which
-keep lock off a slipping loop and a false zero, are unchanged.
+At 160 lanes a tracking gear must keep ``kp`` at 12 or above, because ``kp`` 11 runs in a
+limit cycle held by the clamp. The loop delay of about 20 cycles is 3,200 symbols at 160
+lanes against 640 at 32 lanes, so the 160-lane loop follows sinusoidal jitter up to about
+1 MHz and amplifies it above. Under the specified 0.1 UI at 531 kHz the largest window mean
+of ``pd_in`` in the tracking gear stays below 100, under ``lock_pd_thr`` and far under
+``lol_pd_thr`` (768), so lock that falls while tracking can return in that gear as well as
+after REACQUIRE commits the acquisition gear.
 
 False-lock escape
 ~~~~~~~~~~~~~~~~~
@@ -1663,256 +1546,60 @@ mask counts from that edge. A DSP reset ends a ramp. A ramp started by a window 
 block was captured on input edge n starts on edge n + L - 1, and the first block it can
 apply to was captured on edge n + 3.
 
-Measured S-curve and eye
-~~~~~~~~~~~~~~~~~~~~~~~~
+S-curve and eye of the nominal channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The S-curve and the eye without noise come from a
-sweep of the phase code over all 128 codes in the clock-recovery unit testbench, with the
-channel of the pulse tables, at 32 lanes, zero ppm and no noise, 200 blocks per code. The
-slicer had the preset taps of the test cases (LR with the MLSE off). ``c`` is the mean over
-the blocks at ``eye_thr`` = 12. The sweep is the testbench's ``sweep`` mode; it only prints
-the table and checks nothing, so it is not in the test list.
+With the preset taps of the nominal channels (12 dB in SR, 28 dB in LR, MLSE off) the mean
+``pd_sum`` over a sweep of the phase code at 32 lanes, zero ppm and no noise has the zeros
+below (``make sweep``). The clock-recovery unit testbench takes its eye centre (62 in SR, 56
+in LR) and the start codes of its escape tests (9 and 104 in SR, 3 and 5 in LR) from this
+table. With the main tap alone the eye does not open, so acquisition needs the preset taps.
 
-.. list-table:: Zeros of the mean ``pd_sum`` and the eye against the phase code
+.. list-table:: Zeros of the mean ``pd_sum``, mean ``c`` at ``eye_thr`` 12 in parentheses
    :header-rows: 1
 
-   * - channel and taps
-     - stable zeros (mean ``c``)
+   * - variant
+     - stable zeros
      - unstable zeros
      - codes where no block has ``c`` > 0
-   * - SR, preset taps
+   * - SR
      - 61.7 eye (0), 8.6 (10.0), 104.3 (9.8)
      - 19.0, 99.4, 120.4
      - 52 to 72
-   * - LR, preset taps
-     - 56.1 eye (0), 2.9 and 5.2 (7.5), where ``|pd_sum|`` stays below 45 from code 0 to 8
+   * - LR
+     - 56.1 eye (0), 2.9 and 5.2 (7.5), with ``|pd_sum|`` below 45 from code 0 to 8
      - 0.7, 3.1, 23.5
      - 47, 49 to 65
-   * - SR, main tap only
-     - 12.3 (9.9), 78.2 (6.5), 113.3 (10.0)
-     - 26.2, 101.5, 125.5
-     - none
-   * - LR, main tap only
-     - 31.6 (0.9), 120.1 (7.8)
-     - 13.8, 119.9
-     - none
-   * - SR at 9 dB, preset taps, -1.75 dB
-     - 39.2 eye (1.0), 124.5 (9.6)
-     - 13.1, 112.2
-     - none
-   * - SR at 15 dB, preset taps, +1.5 dB
-     - 69.4 eye (2.3), 9.5 (9.6), 109.4 (9.8)
-     - 25.1, 101.6, 124.9
-     - none
-   * - LR at 24 dB, preset taps, -1.0 dB
-     - 50.7 eye (1.3)
-     - 19.5
-     - none
-   * - LR at 32 dB, preset taps, +1.5 dB
-     - 55.3 eye (1.6)
-     - 29.0
-     - none
 
-With the preset taps and no noise, the eye is open at ``c`` = 0 over about 20 codes
-around the eye centre and the false zeros read a mean ``c`` of 7 to 10. Over codes 0 to 10 the mean ``c``
-is at least 7.1 in LR and 8.8 in SR. With only the main
-tap the eye does not open, so acquisition needs the preset taps.
+Over codes 0 to 10 the mean ``c`` is at least 7.1 in LR and 8.8 in SR.
 
-The last four rows keep the preset taps of the nominal channels (28 dB in LR, 12 dB in SR)
-on channels of the same profile and CTLE with less and more loss
-(``dv/tests/cases/pulse_lr_24db.txt`` and so on). Each channel is scaled with the
-testbench's ``+channel_gain_db`` so that the mean ``|x_t|`` at the eye equals that of the
-nominal channel, as the AGC would leave it, in whole VGA steps; the gain is given in the
-row. The residual ISI of the preset puts ``|e|`` above 12 on a few lanes of most blocks at
-every code, so the eye never reads ``c`` = 0 over a sweep step, although the mean ``c`` at
-the eye zero (1.0 to 2.3) stays well below that of the false zeros. The eye zero moves by
-up to 22.5 codes (SR at 9 dB), and in LR the false zeros near code 0 disappear. Without the gain, the 32 dB LR
-channel has no zero at all. ``make sweep`` runs these sweeps on every channel with the gains
-of the table, and ``dv/scripts/scurve_zeros.py`` reads the zeros and open codes from its logs.
-Run again on this tree, it gave the four rows of the other channels unchanged.
+Eye thresholds
+~~~~~~~~~~~~~~
 
-These acquisitions ran with the per-block eye state of the earlier classifier (``E`` from
-one block, ``eye_open`` 1, ``eye_closed`` 6, ``lock_eye_thr`` 48). At ``eye_thr`` = 12
-these channels did not acquire. The eye flickered between open and closed at the eye
-itself, the run classifier counted slips that did not happen, and the frequency aid drove
-``f`` away. The table gives ``acquire_0ppm`` of the clock-recovery unit testbench at 32
-lanes and no noise (8 start codes, 3,000 error-free cycles after lock) with ``+pulse``,
-``+channel_gain_db``, ``+eye_centre`` at the eye zero of the sweep and ``+eye_thr``. A
-count is the number of start codes that lock within 8,192 cycles.
+The reset values of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` (12, 32,
+56 and 88 in LR, 16, 32, 48 and 88 in SR) rest on the following, measured at 32 lanes at
+the eye centre in the tracking gear with white noise at the ADC input, and at the false
+zeros without noise.
 
-.. list-table:: Acquisition from 8 start codes at 0 ppm with the preset taps
-   :header-rows: 1
-
-   * - channel
-     - ``eye_thr`` 12
-     - 16
-     - 20
-   * - SR at 9 dB
-     - 4, none of which held for 3,000 cycles
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 4,059)
-   * - SR at 12 dB (nominal)
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 4,078)
-   * - SR at 15 dB
-     - 1, 16 codes from the eye, with 12,330 symbol errors after it
-     - 8, pass (worst 3,054)
-     - 8, pass (worst 4,059)
-   * - LR at 24 dB
-     - 2, with about 9,440 symbol errors after each
-     - 8 (worst 7,151); from 4 codes one early slip is counted about 2,000 cycles after
-       lock, ends it and comes with 20 symbol errors
-     - 8, pass (worst 5,103)
-   * - LR at 28 dB (nominal)
-     - 8, pass (worst 4,079)
-     - 8, pass (worst 4,079)
-     - 8, pass (worst 6,108)
-   * - LR at 32 dB
-     - 0 (3 after 13,244 to 13,295 cycles)
-     - 8 (worst 4,079), 19 to 24 symbol errors in the 95,904 symbols after each lock
-     - 6 of 8; from code 0 lock on a false zero 50 codes from the eye, from code 112 after
-       10,204 cycles
-
-With the eight-block eye and the reset values (``eye_thr`` 12 in LR, 16 in SR) the same
-runs locked from every start code on all four channels, within 4,079 cycles in LR and
-3,054 in SR, with no slip counted. The 24 dB LR channel and both SR channels then passed
-the whole check. On the 32 dB LR channel the preset taps left 19 to 24 symbol errors in the
-95,904 symbols after each lock.
-
-At 160 lanes the top-level bring-up tests start from the nominal preset on these channels
-with the AGC on, at 0 and ±200 ppm with 0.1 UI of sinusoidal jitter, from codes 0 and 64
-(``make test``, ``*160_seq_channel_*``, three runs a channel). In TRACK the AGC stood 5 VGA
-steps below its reset code on the 9 dB SR channel, 5 to 7 above on the 15 dB SR channel, 2
-below on the 24 dB LR channel and 5 above on the 32 dB LR channel. Every run locked and
-reached TRACK except the two LR runs at 24 dB and ±200 ppm (from code 64 at +200 ppm and from
-code 0 at -200 ppm), whose ACQUIRE ended in FAIL after ``t_acq``. In the
-traced run at +200 ppm the closed count of every lock window stayed at 105 to 112
-sixteenths, so ``W`` never fell below ``eye_open`` while the phase drifted, no slip was
-classified, the frequency aid never acted and ``f`` had covered only about a third of the
-offset when ``t_acq`` expired. The eye of that channel reads no code with ``c`` = 0 (the table
-above), and at 4 codes of drift per cycle an eight-block sum spans 32 codes of phase. This
-needs a change of the acquisition rule, which is left to a design review.
-
-Measured eye and detector under noise
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The reset values of ``eye_thr``, ``eye_open``, ``eye_closed`` and ``lock_eye_thr`` (12,
-32, 56 and 88 in LR, 16, 32, 48 and 88 in SR) come from the clock-recovery unit testbench
-at 32 lanes (``+TEST=slip_stats`` with ``+block_trace``), locked at the eye centre in the
-tracking gear at 0 ppm, with white noise at the ADC input. Each run traced 30,000 blocks at
-the loop filter input (20,000 in SR at 4.0 codes rms). ``W`` is the eight-block sum of the
-rule above, computed from the traced ``c``. The per-block classifier of the earlier rule
-(``E`` from one block, ``eye_open`` 1, ``eye_closed`` 6) was replayed from the same traces
-and gave exactly the slips that the RTL counted.
-
-.. list-table:: Eye and detector at the eye centre under noise, 32 lanes, ``eye_thr`` 12
-   :header-rows: 1
-
-   * - variant, noise (codes rms)
-     - slicer symbol error rate
-     - mean ``c``, share of blocks with ``c`` > 6
-     - ``pd_sum`` mean, standard deviation, largest magnitude
-     - closed blocks and closed runs with one-block ``E``
-     - ``W`` mean, standard deviation, largest
-   * - LR, 3.0
-     - 1.0e-3
-     - 1.27, 4.7e-4
-     - 0.1, 128, 532
-     - 56 in 14 runs of 1 to 12 blocks
-     - 10.2, 3.2, 24
-   * - LR, 3.35
-     - 3.2e-3
-     - 1.87, 2.4e-3
-     - 0.1, 142, 636
-     - 533 in 73 runs of up to 53 blocks
-     - 14.9, 3.8, 33
-   * - SR, 3.6
-     - 9.0e-4
-     - 3.20, 2.9e-2
-     - 0.0, 173, 728
-     - 14,668 in 463 runs of up to 261 blocks
-     - 25.6, 4.6, 44
-   * - SR, 4.0
-     - 2.6e-3
-     - 3.98, 8.2e-2
-     - -0.3, 192, 782
-     - 17,613 of 20,000 in 215 runs of up to 414 blocks
-     - 31.8, 5.0, 52
-
-With a one-block ``E`` the closed runs are long because ``E`` reopens only on a block with
-``c`` = 0 (27 percent of blocks in LR at 1.0e-3, 3 percent in SR). The 2-block side sums are
-Gaussian to 4 standard deviations (180, 201, 246 and 272), the sums of successive blocks
-are uncorrelated (below 0.02), and in the first three runs the replay judged 14, 73 and 461
-closed runs, of which 8, 30 and 223 were counted as slips. A dead band on the side sums
-does not separate them, because the forced slips of the same runs had side sums as small as
-98, within the noise. At ``eye_thr`` 16 the SR ``W`` had a mean, standard deviation and
-largest value of 11.6, 3.4 and 27 at 3.6 codes rms and 16.2, 3.8 and 32 at 4.0.
-
-``W`` follows the binomial law of 128 lane decisions (its standard deviations are those of
-the table within 3 percent). Taking the per-lane probability from the mean ``c``, a block
-closes the eye at the centre with the probabilities below. The SR rows use the SR reset
-values, with the mean ``c`` at ``eye_thr`` 16 measured in runs like those of the table
-(1.45 at 3.6 codes rms, 2.02 at 4.0).
-
-.. list-table:: Closing by noise at the eye centre with the reset values, one block every 3.012 ns
-   :header-rows: 1
-
-   * - variant, symbol error rate
-     - per block
-     - mean time between closings
-   * - LR, 1.0e-3
-     - 7e-29
-     - 4e19 s
-   * - LR, 3.2e-3
-     - 1e-20
-     - 2e11 s (7,000 years)
-   * - SR, 9.0e-4
-     - 4e-19
-     - 8e9 s (250 years)
-   * - SR, 2.6e-3
-     - 2e-13
-     - 1.4e4 s (4 hours)
-
-A closing at the centre is judged as a slip only when the two side sums have opposite
-signs, which for independent noise sums is half of them, so the mean time between false
-slips is twice the mean time between closings.
-
-No single set of values serves both variants. The SR eye under noise has 20 to 25 percent
-of its lanes beyond 12 codes, against 44 percent in the LR closed region without noise
-(mean ``c`` of 7.1 over codes 0 to 10), and at ``eye_thr`` 12 the SR closings came every
-10 s at 9.0e-4 and every 3 ms at 2.6e-3 with the LR values. At 16 the LR false zeros read
-only 4.6 lanes, below ``lock_eye_thr``.
-
-Without noise the LR false zeros read a mean ``c`` of 7.1 to 7.5, so there ``W`` has a mean
-of 57 to 60 and a standard deviation of about 5.6. ``eye_open`` is 32 in LR so that these
-dips do not open short runs on a false zero, which would be judged as slips about half the
-time and would end an escape ramp. By the binomial law ``W`` falls below 32 there with a
-probability of about 2e-6 per block, against about 1e-3 below 40.
-
-``eye_open`` is 32 in SR as well. The SR eye at 2.6e-3 has a mean ``W`` of 16, and at the
-edge of the eye ``c`` stays near 3 to 6 for several blocks, so with 24 ``W`` fell below
-``eye_open`` only when the classified block had already reached the eye centre. In a replay
-of the rule on the traced forced slips at 4.0 codes rms, the early slip was then judged as
-an excursion, while 28 to 40 found it. ``eye_open`` does not take part in closing the eye,
-so it does not change the rate of false slips.
-
-The classifier looks at blocks four blocks behind ``W`` because of fast passes through the
-eye. At 160 lanes and ±300 ppm the phase moves about 6.1 codes per cycle, crosses the UI
-in about 21 blocks and the open eye in about 3. A sum of the eight newest blocks lags the
-phase by up to seven blocks, so ``E`` opened after the phase had passed the eye centre,
-the first blocks of the open run read the far side of the eye, and the passes were judged
-as excursions. With the sum centred on the classified block, the entry side comes from
-the blocks where the eye opens. The exit side is taken where ``W`` last rose past
-``eye_open`` rather than at the end of the run, because ``W`` reaches ``eye_closed`` only
-several blocks later, when the classified block has left the eye, and a short run would
-otherwise give the same blocks for both sides.
-
-``lock_eye_thr`` = 88 (5.5 lanes on average) lies above the SR eye at 2.6e-3 (4.0 lanes at
-``eye_thr`` 12, 2.0 at 16) and below the LR false zeros without noise (7.1 lanes, 113) and
-the SR false zeros at ``eye_thr`` 16 (6.9 lanes, 110). These figures come from traced runs
-at the eye centre and the sweep, and the closing probabilities from the binomial law; the
-closed-loop figures are those of the clock-recovery unit tests.
+* At the eye centre ``W`` follows the binomial law of 128 lane decisions. Its mean is about
+  10 in LR at a slicer symbol error rate of 1e-3 and about 16 in SR at 2.6e-3. SR needs
+  values of its own, because 20 to 25 percent of its lanes under noise lie beyond 12 codes.
+* At the LR false zeros ``W`` has a mean of 57 to 60 and falls below ``eye_open`` 32 with a
+  probability of about 2e-6 per block. Dips there therefore open no run that would be
+  judged as a slip or end an escape ramp.
+* ``eye_open`` is 32 in SR as well. At the edge of the SR eye ``c`` stays near 3 to 6 for
+  several blocks, and a lower ``eye_open`` opens the eye only once the classified block has
+  reached the centre, so an early slip is judged as an excursion.
+* ``lock_eye_thr`` 88 (5.5 lanes on average) lies above the SR eye at 2.6e-3 (2.0 lanes at
+  ``eye_thr`` 16) and below the LR false zeros (7.1 lanes) and the SR false zeros at
+  ``eye_thr`` 16 (6.9 lanes).
+* The classifier works four blocks behind the newest sum, because at 160 lanes and ±300 ppm
+  the phase crosses the open eye in about 3 blocks and a sum of the eight newest blocks
+  would open the eye only past its centre. The exit side is taken where ``W`` last rose
+  past ``eye_open``, because ``W`` reaches ``eye_closed`` only several blocks later.
+* By the binomial law noise alone closes the eye at the centre about once in 10^11 s in LR
+  at 3.2e-3 and once in 4 hours in SR at 2.6e-3. Half of these closings are judged as
+  slips.
 
 Adaptation
 ----------
