@@ -1092,7 +1092,7 @@ order option, and MLSE on or off in LR).
      - B + 4
      - B + 3
    * - slicer (the LR slicer runs in parallel with the MLSE)
-     - (3)
+     - \(3)
      - 3
    * - MLSE, including one block of lookahead
      - 12
