@@ -4,7 +4,7 @@
 # $(call vbuild,name,top module,parameters,sources[,C++ optimisation])
 # Verilation and the C++ compile are separate rules so that the compile joins the jobserver
 # of the calling make and every bench shares the same job slots. Both steps leave their wall
-# and CPU seconds in the times folder for the bench table of the README. The precompiled
+# and CPU seconds in the times folder for the bench table of the test plan. The precompiled
 # headers (about 100 MB each, two a bench) and the objects are removed after the link, so
 # that a full build fits on a small disk.
 define vbuild

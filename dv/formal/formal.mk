@@ -4,7 +4,7 @@
 # undecided TIMEOUT of a proof that dv/known_failures.list names as formal_<name>. Such a task
 # is reported as a known failure and never counts as proved.
 # The ffe, slicer and mlse tasks are k-induction proofs. The mlse_data induction checks the
-# step of 14 frames only (see README.rst, Formal proofs). The regs_cdc_answers_bmc task is a
+# step of 14 frames only (see the test plan, Formal). The regs_cdc_answers_bmc task is a
 # bounded run to depth 40 that shows a fault, not a proof.
 FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_cdc:answers_bmc \
 	regs_cdc:progress regs_cdc:cover regs_cdc:cover_long cdr_loop decode:lr decode:sr ffe:lr16 \
