@@ -167,15 +167,24 @@ time and for any length, including one cycle. ``pclk`` may stop at any time whil
 two flip-flops (``SYNC_STAGES`` = 2). Multi-bit data crosses only while a handshake holds
 it stable.
 
+``pclk`` may run at any frequency up to that of ``clk_dsp`` (Tp at least Td), and it may
+stop. The product runs 200 MHz against 332.03 MHz. The upper end is set by the
+synchronizers. Their two stages, and the proof model of a first stage that resolves at most
+one edge late, are taken for the period of ``clk_dsp``, and a faster ``pclk`` would give
+the configuration side's synchronizers less time to resolve. The crossing paths, which the
+timing constraints bound to one DSP period, would allow up to twice the frequency of
+``clk_dsp``. The control tests run at both ends of the range, with ``pclk`` at the
+frequency of ``clk_dsp`` and at one sixteenth of it.
+
 A reset of the DSP domain alone:
 
 * returns the datapath, the loops, the sequencer, both DSP-side sets (to the defaults of
   the register map) and the working tag (0) to their reset state;
 * holds ``rx_valid`` low and ignores ADC blocks while ``rst_dsp_n`` is low;
 * holds ``pi_code`` at 0, ``vga_code`` at 32 and ``ctle_code`` at the default 8;
-* lowers ``dsp_ready`` and, after the reset, raises the DSP in-reset flag (below). The
-  configuration side marks no bank active and answers COMMIT, CMD and HIST_ADDR writes
-  with PSLVERR until the flag handshake has completed. A request already raised stays
+* lowers ``dsp_ready`` and, after the reset, runs the DSP in-reset flag handshake
+  (below). The configuration side marks no bank active and answers COMMIT, CMD and
+  HIST_ADDR writes with PSLVERR until it is ready again. A request already raised stays
   raised, and the DSP side answers it as not served (a commit ends ABORTED) once it is
   ready again. The banks and the control shadow keep their contents, so software
   recommits a bank after the reset.
@@ -184,17 +193,17 @@ A reset of the configuration domain alone:
 
 * returns the banks, the control shadow, IRQ_STATUS, IRQ_ENABLE, the snapshot registers
   and the commit status to their defaults;
-* lowers every request and, after the reset, raises the APB in-reset flag. The DSP side
-  cancels every software commit that has not flipped, finishes the drain of one that has
-  flipped without acknowledging it, and only then acknowledges the flag. Traffic continues
-  on the working set.
+* lowers every request and, after the reset, runs the APB in-reset flag handshake. The
+  DSP side cancels every software commit that has not flipped, finishes the drain of one
+  that has flipped without acknowledging it, and only then acknowledges the flag. Traffic
+  continues on the working set.
 
 In-reset flag handshakes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each domain tells the other of its resets with a sticky in-reset flag, and every request
-that crosses from the configuration side is a four-phase level handshake whose outcome the
-DSP side decides. Together they end every request exactly once, served with its own
+Each domain tells the other of its resets with an in-reset flag, and every request that
+crosses from the configuration side is a four-phase level handshake whose outcome the DSP
+side decides. Together they end every request exactly once, served with its own
 acknowledge or answered as not served, for any number and timing of resets of either side.
 
 The flip-flops of both domains reset synchronously. A reset that its synchronizer asserts
@@ -212,11 +221,11 @@ clock.
    * - ``dsp_rst_flag``
      - DSP side
      - 0
-     - 1 in the RAISED state of the DSP flag state (below)
+     - flag bit of the DSP flag state (below)
    * - ``dsp_ready``
      - DSP side
      - 0
-     - 1 in the DONE state of the DSP flag state
+     - ready bit of the DSP flag state
    * - ``dsp_rst_seen``
      - configuration side
      - 0
@@ -224,7 +233,7 @@ clock.
    * - ``apb_rst_flag``
      - configuration side
      - 0
-     - 1 in the RAISED state of the APB flag state
+     - flag bit of the APB flag state
    * - ``apb_rst_seen``
      - DSP side
      - 0
@@ -232,48 +241,66 @@ clock.
        and every request receiver has its acknowledge low and sees its request low;
        cleared when the synchronized flag is 0
 
-Each side runs the same flag state for its own reset. The synchronizer that brings the
-other side's seen into the flag state resets to 1, so that it shows 0 only once it holds a
-real sample taken after the reset. The synchronizers of the two flags and of
-``dsp_ready`` reset to 0.
+Each side runs the same flag state for its own reset and raises its flag twice. The first
+raise (FLUSH) absorbs a seen that the other side raised for a flag of an earlier reset, and
+only the second (RAISED) can end the handshake. The state is three flip-flops whose bits
+are the flag, the round and the ready bit, so both crossing levels are flip-flop outputs.
+The other three codes never occur.
 
 .. list-table:: Flag states of the side that was reset
    :header-rows: 1
 
    * - state
-     - flag
-     - ready
+     - flag, round, ready
      - next state
    * - WAIT
-     - 0
-     - 0
+     - 0, 0, 0
+     - FLUSH when the synchronized seen is 0
+   * - FLUSH
+     - 1, 0, 0
+     - REWAIT when the synchronized seen is 1
+   * - REWAIT
+     - 0, 1, 0
      - RAISED when the synchronized seen is 0
    * - RAISED
-     - 1
-     - 0
+     - 1, 1, 0
      - DONE when the synchronized seen is 1
    * - DONE
-     - 0
-     - 1
+     - 0, 1, 1
      - WAIT on the next reset
+   * - any
+     - 0, 0, 0
+     - WAIT while the side is in reset
 
-The flag is held low during the reset and until the other side's seen has been sampled low
-after it. A seen still high from an earlier reset therefore can never be taken as the
-answer to this one, and a long reset needs no extra round. The seen may still rise once
-after that low on the flag of an earlier reset that was in the other side's synchronizer,
-and it is then taken as the answer. The proof reaches this case (see `Proof
-obligations`_). The state is two flip-flops, the flag and the ready bit, so both
-crossing levels are flip-flop outputs.
+The synchronizer that brings the other side's seen into the flag state resets to 1, so
+that it shows 0 only once it holds a real sample taken after the reset. The synchronizers
+of the two flags and of ``dsp_ready`` reset to 0.
+
+A seen is fresh when it was raised on a sample of the flag taken after the last reset of
+the flag's side. RAISED ends only on a fresh seen, which may be the one raised for the
+FLUSH flag. The number of raises follows from the synchronizers. Samples taken before a
+reset can set at most three levels of the seen after it (two synchronizer stages and the
+seen register, with a first stage that resolves at most one edge late), and the flag state
+needs four levels to reach DONE, so the last of them is fresh. This holds for
+``SYNC_STAGES`` = 2 only. stg_apb_regs and stg_commit_ctrl stop the elaboration for any
+other value.
+
+When DONE is reached on the seen of the FLUSH flag, samples of the REWAIT and RAISED flags
+are still crossing, and the seen falls, rises and falls once more. How many such samples
+cross depends on the clock ratio. A ready bit can therefore fall once after its first rise
+before it stays high: COMMIT_STATUS.ready after a reset of either side, and the DSP side's
+ready after an APB reset. Software must retry a COMMIT, CMD or HIST_ADDR write refused with
+PSLVERR once it has read COMMIT_STATUS.ready as 1 again.
 
 The configuration side learns of a DSP reset first from ``dsp_ready``, which falls on the
-reset edge, and then from the flag, which the DSP side holds until it has been answered
-however short the reset was and whether or not ``pclk`` runs. ``active_valid`` is cleared
-on every ``pclk`` edge at which the synchronized ``dsp_ready`` is 0, also when a commit
-answer is taken on that edge. A DONE commit answer can only be taken after ``dsp_ready``
-has been sampled high, because the acknowledge rises later than it, so the clear never
-hides a commit of the new DSP state. The DSP side learns of an APB reset first from the
-fall of the requests, which cancels every software commit that has not flipped (see
-`Commits`_), and then from the flag.
+reset edge, and then from the flag, which the DSP side raises however short the reset was
+and whether or not ``pclk`` runs. ``active_valid`` is cleared on every ``pclk`` edge at
+which the synchronized ``dsp_ready`` is 0, also when a commit answer is taken on that
+edge. A DONE commit answer can only be taken after ``dsp_ready`` has been sampled high,
+because the acknowledge rises later than it, so the clear never hides a commit of the new
+DSP state. The DSP side learns of an APB reset first from the fall of the requests, which
+cancels every software commit that has not flipped (see `Commits`_), and then from the
+flag.
 
 The configuration side is ready when its flag state is DONE, the synchronized
 ``dsp_ready`` is 1, and the synchronized ``dsp_rst_flag``, ``dsp_rst_seen`` and the
@@ -283,16 +310,16 @@ ready when its flag state is DONE, the synchronized ``apb_rst_flag`` is 0 and
 ``apb_rst_seen`` is 0. Its receivers serve requests only while it is ready, and decide on
 the first edge at which its flag state is DONE, whatever the APB flag. Because the
 configuration side waits for ``dsp_ready``, the DSP flag state always reaches DONE first.
-For up to
-``SYNC_STAGES`` + 1 ``pclk`` edges after a DSP reset the configuration side cannot know of
-it and may still start a request. Such a request is answered as not served.
+For up to ``SYNC_STAGES`` + 1 ``pclk`` edges after a DSP reset the configuration side
+cannot know of it and may still start a request. Such a request is answered as not
+served.
 
 No port accepts a transfer while the logic behind it is in reset: while ``rst_dsp_n`` is
 low no ADC block is taken in, and while ``presetn`` is low the APB slave ignores accesses
 (``pready`` stays 1, ``prdata`` and ``pslverr`` are 0, no register changes). An APB access
 in the first ``pclk`` cycle after ``presetn`` rises is served normally, except that COMMIT,
-CMD and HIST_ADDR writes return PSLVERR until the flag handshakes complete (see `Latency
-bounds`_).
+CMD and HIST_ADDR writes return PSLVERR until the configuration side is ready (see
+`Latency bounds`_).
 
 Request handshake
 ~~~~~~~~~~~~~~~~~
@@ -378,22 +405,23 @@ pending bit until the sender can start.
 A request that is high when the DSP flag state first reaches DONE after a DSP reset may have
 been raised before that reset, so it is refused whatever its age. The configuration side
 changes a request only on an answer or on its own reset. By the edge at which it answers
-the DSP flag it has sampled ``dsp_ready`` low and every acknowledge of the old DSP state
-low, so it changes no request after that until the new DSP state answers. A receiver that
-decides when the DSP flag state first reaches DONE therefore decides on the request that the
-configuration side holds. A receiver in PENDING that stops being ready serves nothing and
-waits for the request to fall. A command is served in its PENDING cycle, so a command
-whose request falls in that cycle (its sender was reset) is served without an answer. The
-commit receiver refuses with result ABORTED. The event clear receivers return no served
-bit, because a refused clear follows a DSP reset that has already cleared the sticky
-event. A request still in a synchronizer from before an APB reset is also refused there, and
-its acknowledge falls before ``apb_rst_seen`` rises.
+the second raise of the DSP flag it has sampled ``dsp_ready`` low and every acknowledge of
+the old DSP state low, so it changes no request after that until the new DSP state
+answers. A receiver that decides when the DSP flag state first reaches DONE therefore
+decides on the request that the configuration side holds. A receiver in PENDING that stops
+being ready serves nothing and waits for the request to fall. A command is served in its
+PENDING cycle, so a command whose request falls in that cycle (its sender was reset) is
+served without an answer. The commit receiver refuses with result ABORTED. The event clear
+receivers return no served bit, because a refused clear follows a DSP reset that has
+already cleared the sticky event. A request still in a synchronizer from before an APB
+reset is also refused there, and every stage of its synchronizer and its acknowledge are
+low before ``apb_rst_seen`` rises on a fresh sample of the APB flag.
 
-The served bit is new for the commands and the histogram readout. A command answered as not
-served sets its bit in CMD_STATUS[20:16], and a histogram read answered as not served sets
-HIST_DATA[30]. A not-served answer ends the request (busy falls, HIST_DATA[31] is set with
-[30]) and leaves the snapshot registers, CMD_STATUS[8] and HIST_DATA[15:0] unchanged. A
-request that is refused at its write (busy or not ready) returns PSLVERR as before.
+A command answered as not served sets its bit in CMD_STATUS[20:16], and a histogram read
+answered as not served sets HIST_DATA[30]. A not-served answer ends the request (busy
+falls, HIST_DATA[31] is set with [30]) and leaves the snapshot registers, CMD_STATUS[8]
+and HIST_DATA[15:0] unchanged. A request that is refused at its write (busy or not ready)
+returns PSLVERR.
 
 Outcome of a request under resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -432,7 +460,8 @@ is still high).
    * - APB
      - served or acknowledge crossing
      - forgotten. The acknowledge falls when the DSP side sees the request low, before
-       ``apb_rst_seen`` rises, so no stale acknowledge reaches the next request
+       ``apb_rst_seen`` rises on a fresh sample, so no stale acknowledge reaches the next
+       request
    * - both
      - any
      - as for an APB reset, and the DSP side serves nothing
@@ -440,8 +469,8 @@ is still high).
 Every answer taken by the configuration side was raised for the request it holds, and no
 request is served twice. Two resets of one side that come close together are answered as
 one when the second comes before the flag has been answered, and as two otherwise. Either
-is harmless, because the flag state reaches DONE, and its receivers decide, only after an
-answer to a flag raised after the last reset.
+is harmless, because a flag state reaches DONE, and its receivers decide, only on a fresh
+seen.
 
 Latency bounds
 ~~~~~~~~~~~~~~
@@ -449,8 +478,9 @@ Latency bounds
 A level set on one side is answered by the other within four edges of the answering clock
 (up to three to cross the synchronizer and one to register the answer). ``Tp`` and ``Td``
 are the longest intervals between two edges of ``pclk`` and of ``clk_dsp``. The bounds
-hold while no further reset arrives and count from the release of the reset. When the
-resets of both sides overlap, each bound counts from the later release.
+hold while no further reset arrives and count from the release of the reset to the last
+rise of the ready bit. When the resets of both sides overlap, each bound counts from the
+later release.
 
 .. list-table::
    :header-rows: 1
@@ -465,111 +495,39 @@ resets of both sides overlap, each bound counts from the later release.
      - 10 Td + 8 Tp
      - 70 ns
    * - DSP reset released to DSP side ready
-     - 7 Td + 4 Tp
-     - 41 ns
+     - 15 Td + 12 Tp
+     - 105 ns
    * - DSP reset released to DSP side ready, seen still high from an earlier reset
-     - 8 Td + 8 Tp
-     - 64 ns
+     - 16 Td + 16 Tp
+     - 128 ns
    * - DSP reset released to configuration side ready, seen still high
-     - 8 Td + 12 Tp
-     - 84 ns
+     - 16 Td + 20 Tp
+     - 148 ns
    * - DSP reset released to the answer of a request raised before it
-     - 9 Td + 13 Tp
-     - 92 ns
+     - 17 Td + 21 Tp
+     - 156 ns
    * - APB reset released to both sides ready, a flipped commit draining
-     - 40 Td + 11 Tp
-     - 175 ns
+     - 48 Td + 19 Tp
+     - 240 ns
    * - APB reset released to both sides ready, seen still high from an earlier reset
-     - 12 Td + 12 Tp
-     - 96 ns
+     - 20 Td + 20 Tp
+     - 160 ns
 
 A commit adds its own service time (grant, ``COPY_WAIT``, the epoch boundary and
 ``DRAIN_CYCLES``) to the first row. Resets that keep arriving delay every bound, and no
 request then ends until they stop, but none is lost or answered twice.
 
-Cost
-~~~~
-
-The handshake logic of one lane has 213 flip-flops, 86 of them in synchronizers. The
-flip-flops of each handshake module are those of ``make regs-cdc-cost``, which counts them
-after a Yosys synthesis that keeps the state encoding of the RTL. The flag and served-bit
-registers of stg_apb_regs and stg_commit_ctrl are counted from the RTL. Data that crosses
-while a handshake holds it (commit bank, mask and shadow, commit result, snapshot,
-histogram address and count) is not counted.
-
-.. list-table:: Flip-flops per lane
-   :header-rows: 1
-
-   * - item
-     - instances
-     - synchronizer
-     - other
-     - change against the previous handshake
-   * - request sender, stg_hs_send (commit, 5 commands, histogram readout)
-     - 7
-     - 14
-     - 14
-     - none
-   * - event status and clear sender, stg_event_cdc_dst
-     - 6
-     - 24
-     - 24
-     - none
-   * - request receiver, stg_hs_recv (commit, 5 commands, histogram readout)
-     - 7
-     - 14
-     - 35
-     - -7 other: state of 3 bits in place of 2, and no settle counter of 2 bits, because
-       a receiver decides only when the side is ready, at least ``SYNC_STAGES`` + 1
-       edges after its reset
-   * - event sticky bit and clear receiver, stg_event_cdc_src
-     - 6
-     - 12
-     - 36
-     - -6 other, as for the request receiver
-   * - APB flag state, ``dsp_rst_seen`` and the synchronizers of ``apb_rst_seen``,
-       ``dsp_rst_flag`` and ``dsp_ready``
-     - 1
-     - 6
-     - 3
-     - +2 synchronizer (``dsp_ready``), +1 other (ready bit)
-   * - DSP flag state, ``apb_rst_seen`` and the synchronizers of ``apb_rst_flag`` and
-       ``dsp_rst_seen``
-     - 1
-     - 4
-     - 3
-     - +1 other (ready bit)
-   * - served bits of the 5 commands and the histogram readout, and their synchronizers
-     - 6
-     - 12
-     - 6
-     - +12 synchronizer, +6 other
-   * - not-served status bits (CMD_STATUS[20:16], HIST_DATA[30])
-     - 6
-     - 0
-     - 6
-     - +6 other
-   * - total
-     - 
-     - 86
-     - 127
-     - +14 synchronizer, +1 other
-
-Of the 15 flip-flops that the revision adds, 14 sit in the seven new synchronizers.
-
-The sender gains no state. The withdrawal on a drop of ready and the commit drop on the
-configuration side are removed.
-
 Proof obligations
 ~~~~~~~~~~~~~~~~~
 
-The ``regs_cdc`` proof must state the following properties on two free clocks with free
+The ``regs_cdc`` proof states the following properties on two free clocks with free
 resets. In the proof only, the first stage of every synchronizer may keep the old value of
-a bit for one more edge on an edge at which its input has changed. An observer that only the
-formal tool can build counts the rises of each request (its id), records on the DSP side
-the id of every request served and of every acknowledge raised, and keeps a served mark per
-id that no reset clears. It marks a commit served when it flips, and a command or
-histogram read when its receiver serves it.
+a bit for one more edge on an edge at which its input has changed. An observer that only
+the formal tool can build counts the rises of each request (its id), records on the DSP
+side the id of every request served and of every acknowledge raised, and keeps a served
+mark per id that no reset clears. It marks a commit served when it flips, and a command or
+histogram read when its receiver serves it. A second observer marks each seen level as
+fresh or not by carrying a bit with every flag sample through both synchronizers.
 
 .. list-table::
    :header-rows: 1
@@ -596,439 +554,30 @@ histogram read when its receiver serves it.
      - the DSP side serves only while ``rst_dsp_n`` is high and it is ready, refuses only
        while its flag state is DONE, and registers the effect of a request whose sender
        was reset at most ``SYNC_STAGES`` + 2 DSP edges after that reset
-   * - every reset seen
-     - the DSP side enters DONE only after a rise of ``dsp_rst_seen`` that follows the last
-       release of ``rst_dsp_n``, and the configuration side likewise for ``apb_rst_seen``
+   * - own flag answered
+     - each flag state leaves RAISED for DONE only on a fresh seen
+   * - quiet at the APB seen
+     - when ``apb_rst_seen`` rises on a fresh sample and no request has been raised since
+       the last APB reset, every stage of every request synchronizer and every
+       acknowledge is low
    * - active bank
-     - once the synchronized ``dsp_ready`` has been 0, ``active_valid`` rises
-       only on a DONE answer raised after the DSP reset
+     - once the synchronized ``dsp_ready`` has been 0, ``active_valid`` rises only on a
+       DONE answer raised after the DSP reset
    * - progress
      - with each clock rising at least once in every R global steps (an assumption of this
-       property only) and no reset after a release, both sides are ready and every raised
-       request is answered within the bounds above expressed in R-step intervals
+       property only) and no reset after a release, both sides are ready within
+       (48 + 19) R steps, and every raised request is answered within the bounds above
+       expressed in R-step intervals
 
-Cover statements must reach WAIT with the seen still high on each side, a refusal, a
+Own flag answered and quiet at the APB seen belong to the safety task. The properties other
+than progress are safety properties and are proved by ``abc pdr``, not bounded.
+
+Cover statements must reach, on each side, WAIT with the seen still high, FLUSH ended by a
+seen that is not fresh, DONE on the seen raised for the FLUSH flag, and the seen rising
+again after the side was ready with no reset in between. They must also reach a refusal, a
 request served after a DSP reset, a commit answer taken within ``SYNC_STAGES`` + 1
-``pclk`` edges after a DSP reset, a torn sample of a multi-bit crossing, DONE on a seen
-raised by the flag of a state that reached DONE, and the configuration side ready while
-the DSP side is not, so that no property holds for want of a trace. The
-properties other than progress are safety properties and should be proved by ``abc pdr``
-rather than bounded.
-
-Reset cases worked by hand
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The cases below were worked by hand on the revision. None has been simulated or proved,
-because the revision has no RTL yet. The first uses the steps of the ``regs_cdc``
-counterexample (``make formal``, ``build/formal/regs_cdc/engine_0/trace.vcd``, printed with
-``dv/formal/vcd_table.py``) with the same clocks and resets. There an edge samples the
-other side as it was at the step before. The others use ``pclk`` edges p1, p2, ... every
-5 ns and DSP edges d1, d2, ... every 3 ns. When both fall at one time the DSP edge comes
-first, so the ``pclk`` edge samples what the DSP side has just changed. Logic that reads a
-synchronizer on an edge reads the sample taken two edges of its own clock earlier. F, S,
-FA, SD and R are ``dsp_rst_flag``, ``dsp_rst_seen``, ``apb_rst_flag``, ``apb_rst_seen``
-and ``dsp_ready``.
-
-**Two DSP resets close together (the counterexample).** The DSP side is reset on its edges
-at steps 8 and 30 and the configuration side at step 2.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 10 41 41
-
-   * - step
-     - edge
-     - current design (trace)
-     - revision
-   * - 8
-     - DSP
-     - first DSP reset, F = 1
-     - first DSP reset, WAIT, F = 0, R = 0. The configuration side samples R = 0 and is
-       not ready from here on
-   * - 14
-     - pclk
-     - S rises
-     - 
-   * - 20
-     - DSP
-     - synchronized S is 1
-     - S sampled 0 at step 12: RAISED, F = 1
-   * - 22
-     - pclk
-     - 
-     - the APB flag state, WAIT since step 2, reaches RAISED
-   * - 24
-     - DSP
-     - F falls on S, DSP side ready
-     - 
-   * - 30
-     - both
-     - second DSP reset, F = 1, the S synchronizer is reset
-     - S rises (F sampled at step 22). DSP: second reset, WAIT, F = 0, the S synchronizer
-       is set to 1
-   * - 34
-     - both
-     - S falls and the configuration side is ready while the new F is still in its
-       synchronizer. DSP: the first edge after the reset samples S = 1
-     - DSP: samples S = 1
-   * - 38
-     - pclk
-     - START raised (request 2), then synchronized F is 1 and the side is not ready
-     - a START write returns PSLVERR (not ready)
-   * - 44
-     - DSP
-     - F falls on the stale S and the DSP side is ready. The START receiver, armed on the
-       low at step 40, sees request 2
-     - S still sampled 1: WAIT
-   * - 48
-     - both
-     - S rises and request 2 is withdrawn
-     - S falls (F sampled 0 at step 34)
-   * - 52
-     - DSP
-     - START pending from the synchronizer although the request has fallen
-     - 
-   * - 56
-     - DSP
-     - request 2 served, acknowledge raised
-     - 
-   * - 58
-     - pclk
-     - S falls, ready
-     - the APB flag state reaches DONE
-   * - 62
-     - both
-     - START raised (request 3) because the synchronized acknowledge is still 0. DSP:
-       acknowledge falls
-     - a START write returns PSLVERR (not ready). DSP: S sampled 0 at step 52: RAISED,
-       F = 1
-   * - 66
-     - pclk
-     - request 3 takes the acknowledge of request 2: ``a_done_served`` fails
-     - 
-   * - after
-     - 
-     - 
-     - S rises on the first ``pclk`` edge after step 70, the DSP side reaches DONE within
-       three DSP edges after that, and the configuration side is ready once it reads
-       R = 1
-
-The revision raises no request in the trace, because ``dsp_ready`` is low from step 8 to
-the end. Software sees both START writes refused with PSLVERR and writes START again once
-COMMIT_STATUS.ready is 1. The stale S of step 34 is never taken as an answer, because
-the DSP side waits for S to be sampled low first.
-
-**DSP reset during the APB reset handshake (the** ``apb_rst_seen`` **variant).** Both
-sides were ready before p1.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 10 41 41
-
-   * - ns
-     - edge
-     - configuration side
-     - DSP side
-   * - 5
-     - p1
-     - ``presetn`` low for one edge: WAIT, FA = 0
-     - 
-   * - 20
-     - p4
-     - SD sampled 0 at p2: RAISED, FA = 1
-     - 
-   * - 27
-     - d9
-     - 
-     - FA sampled 1 at d7: SD rises
-   * - 40
-     - p8
-     - SD sampled 1 at p6: DONE, FA falls
-     - 
-   * - 45
-     - d15
-     - 
-     - DSP reset for one edge, before the fall of FA is seen: SD = 0, F = 0, R = 0, WAIT
-   * - 50
-     - p10
-     - SD and R sampled 0 at p9, so the side stays not ready. With one edge of metastable
-       delay on R, R is still read as 1 and the side is ready for one cycle
-     - 
-   * - 54
-     - d18
-     - 
-     - S sampled 0 at d16: RAISED, F = 1
-   * - 55
-     - p11
-     - a START write in that cycle raises request 1. The current design withdraws it when
-       it sees F, the revision keeps it high
-     - 
-   * - 65
-     - p13
-     - S rises (F sampled at p11)
-     - 
-   * - 72
-     - d24
-     - 
-     - S sampled 1 at d22: DONE, F falls, R = 1, ready (FA and SD are 0)
-   * - 75
-     - d25
-     - 
-     - the START receiver finds request 1 high: REFUSE, acknowledge 1, not served
-   * - 85
-     - p17
-     - S falls and R is read as 1: ready, START still busy
-     - 
-   * - 90
-     - p18
-     - request 1 ends as not served (CMD_STATUS[16]) and falls
-     - 
-   * - 99
-     - d33
-     - 
-     - request sampled low: the acknowledge falls, IDLE
-
-The current design opens the same one-cycle window, because ``apb_rst_seen`` falls on the
-DSP reset edge while the DSP flag is still crossing. Its withdrawn request is served only
-if the DSP side is ready while the request is still in its synchronizer, which with a
-fresh S comes only after two more crossings. So in the current design this case also
-needs a stale S from an earlier DSP reset, as in the counterexample. The revision refuses
-request 1 in every timing.
-
-**A reset of one side in each phase of a request.** The request is raised at p1 (5 ns).
-Without a reset the DSP side holds it at d4, is pending at d5 and raises the acknowledge at
-d6 (18 ns). The configuration side samples the acknowledge at p4 and p5, takes the answer
-at p7 (35 ns) and lowers the request, the acknowledge falls at d14 (42 ns) and the request
-is no longer busy after p10 (50 ns). Every reset lasts one edge, and the seen of the other
-side is 0 when it comes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 12 54 26
-
-   * - reset
-     - phase, edge
-     - sequence
-     - outcome
-   * - DSP
-     - raised, d2
-     - R sampled 0 at p2, not ready from p3. RAISED at d5 (15 ns), S rises at p5, DONE at
-       d11 (33 ns). The receiver finds the request high at d12 and refuses. The answer is
-       taken at p11 (55 ns)
-     - not served
-   * - DSP
-     - crossing, d4
-     - RAISED at d7, S rises at p7, DONE at d14 (42 ns), refusal at d15, answer taken at
-       p12 (60 ns)
-     - not served
-   * - DSP
-     - served, d7
-     - the acknowledge is high from 18 to 21 ns and is sampled 1 only at p4, so it is not
-       taken. RAISED at d10, S rises at p8, DONE at d16 (48 ns), refusal at d17, answer
-       taken at p14 (70 ns)
-     - not served (a START that began is undone by the reset)
-   * - DSP
-     - served, d9
-     - the acknowledge is sampled 1 at p4 and p5 and the answer is taken at p7. R is
-       sampled 0 at p6 and ``active_valid`` is cleared from p8, after a commit answer of
-       p7
-     - served, its effect lost with the DSP state
-   * - DSP
-     - acknowledge crossing, d13
-     - the answer was taken at p7 and the request has fallen. The reset lowers the
-       acknowledge at 39 ns. R is sampled 0 at p8, so the side is not ready when the
-       synchronized acknowledge falls after p9, and the next request waits for the
-       recovery
-     - served
-   * - APB
-     - raised, p2
-     - the request is high from 5 to 10 ns and is sampled at d2 and d3, so the receiver
-       is pending at d5 and a command pulses once. At d6 the request is read low, so no
-       acknowledge is raised. A commit copied at d5 is cancelled in COPY_WAIT
-     - forgotten, a command served once without an answer
-   * - APB
-     - crossing, p3
-     - pending at d5, acknowledge at d6. The request is read low at d8, where the
-       acknowledge falls
-     - forgotten, served once without an answer
-   * - APB
-     - served, p5
-     - the acknowledge falls at d11 once the request is read low. The configuration side
-       samples it 1 at p6 only. RAISED at p8, SD rises at d16, DONE at p12, SD falls at
-       d23 and the configuration side is ready after p15 (75 ns)
-     - forgotten, served once without an answer
-   * - APB
-     - acknowledge crossing, p8
-     - the answer taken at p7 is lost with the status registers. The acknowledge falls at
-       d14 as without a reset
-     - forgotten, served
-
-**Two DSP resets within a synchronizer delay.** The first reset is at d1 and the second at
-d6 (18 ns), before the DSP side has seen the answer to its flag.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 10 41 41
-
-   * - ns
-     - edge
-     - configuration side
-     - DSP side
-   * - 3
-     - d1
-     - 
-     - first reset, WAIT, F = 0, R = 0
-   * - 10
-     - p2
-     - R read as 0 (sampled at p1): not ready, ``active_valid`` cleared
-     - 
-   * - 12
-     - d4
-     - 
-     - S sampled 0 at d2: RAISED, F = 1
-   * - 18
-     - d6
-     - 
-     - second reset, WAIT, F = 0
-   * - 25
-     - p5
-     - S rises (F sampled 1 at p3)
-     - 
-   * - 27
-     - d9
-     - 
-     - S sampled 0 at d7 (21 ns): RAISED, F = 1
-   * - 33
-     - d11
-     - 
-     - S sampled 1 at d9: DONE, F falls, R = 1. The rise at 25 ns follows the low sampled
-       at 21 ns and the release at 21 ns, so it is a valid answer. A request raised before
-       the first reset is refused at d12
-   * - 30 to 45
-     - p6 to p9
-     - S falls at p6, rises at p8 on the F pulse of 27 to 33 ns and falls at p9
-     - 
-   * - 45
-     - p9
-     - R read as 1, S and synchronized F 0: ready
-     - 
-
-If the second reset comes at d9 (27 ns), after S has risen, the DSP side reads S = 1 at d12
-and stays in WAIT. S falls at p8 (40 ns) because F is 0, the DSP side samples it at d14 and
-is RAISED at d16 (48 ns). S rises at p12 (60 ns), and the DSP side reaches DONE at d23
-(69 ns). In both timings the configuration side is not ready from p2 until after DONE, so
-no request is started while the DSP side is not ready.
-
-**Two APB resets within a synchronizer delay.** The first reset is at p1 and the second at
-p5 (25 ns), before the DSP side has answered the first flag.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 10 41 41
-
-   * - ns
-     - edge
-     - configuration side
-     - DSP side
-   * - 5
-     - p1
-     - first reset, WAIT, FA = 0, requests low
-     - 
-   * - 20
-     - p4
-     - SD sampled 0 at p2: RAISED, FA = 1
-     - 
-   * - 25
-     - p5
-     - second reset, WAIT, FA = 0, the SD synchronizer is set to 1
-     - 
-   * - 27
-     - d9
-     - 
-     - FA sampled 1 at d7: SD rises
-   * - 33
-     - d11
-     - 
-     - FA sampled 0 at d9: SD falls
-   * - 45
-     - p9
-     - SD sampled 0 at p7 (the 1 sampled at p6, a late answer to the first flag, kept it
-       in WAIT): RAISED, FA = 1
-     - 
-   * - 54
-     - d18
-     - 
-     - FA sampled 1 at d16: SD rises
-   * - 65
-     - p13
-     - SD sampled 1 at p11: DONE, FA falls
-     - 
-   * - 72
-     - d24
-     - 
-     - FA sampled 0 at d22: SD falls, ready
-   * - 80
-     - p16
-     - SD read as 0: ready
-     - 
-
-The requests are low from p1 until the configuration side is ready, so the DSP side has
-nothing to serve between the resets.
-
-**Resets of both sides overlapping.** ``presetn`` is low at p1 and p2, ``rst_dsp_n`` at d2
-to d4, and a request raised before both is high.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 10 41 41
-
-   * - ns
-     - edge
-     - configuration side
-     - DSP side
-   * - 5
-     - p1
-     - WAIT, FA = 0, the request falls and is forgotten
-     - 
-   * - 6
-     - d2
-     - 
-     - WAIT, F = 0, R = 0, receivers in WAIT
-   * - 21
-     - d7
-     - 
-     - S sampled 0 at d5: RAISED, F = 1
-   * - 25
-     - p5
-     - SD sampled 0 at p3: RAISED, FA = 1
-     - 
-   * - 33
-     - d11
-     - 
-     - FA sampled 1 at d9 and the receivers idle: SD rises
-   * - 35
-     - p7
-     - S rises (F sampled at p5)
-     - 
-   * - 42
-     - d14
-     - 
-     - S sampled 1 at d12: DONE, F falls, R = 1; not ready while SD is 1
-   * - 45
-     - p9
-     - SD sampled 1 at p7: DONE, FA falls
-     - 
-   * - 54
-     - d18
-     - 
-     - FA sampled 0 at d16: SD falls, ready. The receivers find their requests low: IDLE
-   * - 60
-     - p12
-     - S has fallen at p11, SD read as 0: ready
-     - 
-
-Neither observer depends on its own side's flag state, so the two handshakes run at once
-and neither waits for the other. The request is forgotten and nothing is served.
+``pclk`` edges after a DSP reset, a torn sample of a multi-bit crossing, and the
+configuration side ready while the DSP side is not.
 
 Block stream
 ------------
