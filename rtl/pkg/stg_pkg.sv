@@ -108,6 +108,28 @@ package stg_pkg;
     RESULT_ABORTED = 2'd2
   } commit_result_e;
 
+  // In-reset flag state, coded {flag, round, ready} so that both crossing levels are
+  // flip-flop outputs
+  typedef enum logic [2:0] {
+    FLAG_WAIT   = 3'b000,
+    FLAG_FLUSH  = 3'b100,
+    FLAG_REWAIT = 3'b010,
+    FLAG_RAISED = 3'b110,
+    FLAG_DONE   = 3'b011
+  } flag_state_e;
+  localparam int unsigned FLAG_BIT = 2;
+  localparam int unsigned FLAG_READY_BIT = 0;
+  localparam int unsigned FLAG_SYNC_STAGES = 2;  // the two raises answer stale seens for this
+
+  function automatic flag_state_e flag_next(flag_state_e state);
+    unique case (state)
+      FLAG_WAIT:   return FLAG_FLUSH;
+      FLAG_FLUSH:  return FLAG_REWAIT;
+      FLAG_REWAIT: return FLAG_RAISED;
+      default:     return FLAG_DONE;
+    endcase
+  endfunction
+
   // CONFIGURATION SET
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [LEVEL_W-1:0] level_t;

@@ -48,13 +48,21 @@ module stg_apb_regs
   localparam bank_t BANK_RESET = bank_default(VARIANT);
 
   // IN-RESET FLAGS
-  logic apb_rst_flag_q;  // RAISED
-  logic apb_ready_q;  // DONE
-  logic dsp_rst_seen_q;
-  logic apb_rst_seen_sync;
-  logic dsp_rst_flag_sync;
-  logic dsp_ready_sync;
-  logic ready;
+  flag_state_e apb_flag_q;
+  logic        apb_rst_flag;
+  logic        apb_done;
+  logic        dsp_rst_seen_q;
+  logic        apb_rst_seen_sync;
+  logic        dsp_rst_flag_sync;
+  logic        dsp_ready_sync;
+  logic        ready;
+
+  // Samples taken before a reset can set three levels of the seen, and the fourth one,
+  // which ends RAISED, is fresh only with two synchronizer stages.
+  if (SYNC_STAGES != FLAG_SYNC_STAGES) begin : g_sync_stages
+    $fatal(1, "stg_apb_regs: the in-reset flag handshake needs SYNC_STAGES = %0d",
+           FLAG_SYNC_STAGES);
+  end
 
   // Reset to 1 so that the flag waits for a real low sample of the seen
   stg_sync_2ff #(
@@ -85,19 +93,35 @@ module stg_apb_regs
       .q(dsp_ready_sync)
   );
 
+  // The first raise absorbs a seen raised for the flag of an earlier reset
   always_ff @(posedge pclk) begin
     if (!presetn) begin
-      apb_rst_flag_q <= 1'b0;
-      apb_ready_q <= 1'b0;
-    end else if (apb_rst_flag_q) begin
-      if (apb_rst_seen_sync) begin
-        apb_rst_flag_q <= 1'b0;
-        apb_ready_q <= 1'b1;
-      end
-    end else if (!apb_ready_q && !apb_rst_seen_sync) begin
-      apb_rst_flag_q <= 1'b1;
+      apb_flag_q <= FLAG_WAIT;
+    end else begin
+      unique case (apb_flag_q)
+        FLAG_WAIT: begin
+          if (!apb_rst_seen_sync) apb_flag_q <= FLAG_FLUSH;
+        end
+        FLAG_FLUSH: begin
+          if (apb_rst_seen_sync) apb_flag_q <= FLAG_REWAIT;
+        end
+        FLAG_REWAIT: begin
+          if (!apb_rst_seen_sync) apb_flag_q <= FLAG_RAISED;
+        end
+        FLAG_RAISED: begin
+          if (apb_rst_seen_sync) apb_flag_q <= FLAG_DONE;
+        end
+        FLAG_DONE: begin
+        end
+        default: begin
+          apb_flag_q <= FLAG_WAIT;
+        end
+      endcase
     end
   end
+
+  assign apb_rst_flag = apb_flag_q[FLAG_BIT];
+  assign apb_done = apb_flag_q[FLAG_READY_BIT];
 
   always_ff @(posedge pclk) begin
     if (!presetn) begin
@@ -107,10 +131,10 @@ module stg_apb_regs
     end
   end
 
-  assign ready = apb_ready_q && dsp_ready_sync && !dsp_rst_flag_sync && !dsp_rst_seen_q &&
+  assign ready = apb_done && dsp_ready_sync && !dsp_rst_flag_sync && !dsp_rst_seen_q &&
       !apb_rst_seen_sync;
 
-  assign cdc.apb_rst_flag = apb_rst_flag_q;
+  assign cdc.apb_rst_flag = apb_rst_flag;
   assign cdc.dsp_rst_seen = dsp_rst_seen_q;
 
   // ACCESS

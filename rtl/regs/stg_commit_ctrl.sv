@@ -37,16 +37,24 @@ module stg_commit_ctrl
   } commit_state_e;
 
   // IN-RESET FLAGS
-  logic dsp_rst_flag_q;  // RAISED
-  logic dsp_ready_q;  // DONE
-  logic apb_rst_seen_q;
-  logic apb_rst_flag_sync;
-  logic dsp_rst_seen_sync;
-  logic ready;
-  logic sw_active;
-  logic quiet;
-  logic commit_quiet;
-  logic cmd_quiet;
+  flag_state_e dsp_flag_q;
+  logic        dsp_rst_flag;
+  logic        dsp_done;
+  logic        apb_rst_seen_q;
+  logic        apb_rst_flag_sync;
+  logic        dsp_rst_seen_sync;
+  logic        ready;
+  logic        sw_active;
+  logic        quiet;
+  logic        commit_quiet;
+  logic        cmd_quiet;
+
+  // Samples taken before a reset can set three levels of the seen, and the fourth one,
+  // which ends RAISED, is fresh only with two synchronizer stages.
+  if (SYNC_STAGES != FLAG_SYNC_STAGES) begin : g_sync_stages
+    $fatal(1, "stg_commit_ctrl: the in-reset flag handshake needs SYNC_STAGES = %0d",
+           FLAG_SYNC_STAGES);
+  end
 
   stg_sync_2ff #(
       .WIDTH(1)
@@ -68,19 +76,35 @@ module stg_commit_ctrl
       .q(dsp_rst_seen_sync)
   );
 
+  // The first raise absorbs a seen raised for the flag of an earlier reset
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
-      dsp_rst_flag_q <= 1'b0;
-      dsp_ready_q <= 1'b0;
-    end else if (dsp_rst_flag_q) begin
-      if (dsp_rst_seen_sync) begin
-        dsp_rst_flag_q <= 1'b0;
-        dsp_ready_q <= 1'b1;
-      end
-    end else if (!dsp_ready_q && !dsp_rst_seen_sync) begin
-      dsp_rst_flag_q <= 1'b1;
+      dsp_flag_q <= FLAG_WAIT;
+    end else begin
+      unique case (dsp_flag_q)
+        FLAG_WAIT: begin
+          if (!dsp_rst_seen_sync) dsp_flag_q <= FLAG_FLUSH;
+        end
+        FLAG_FLUSH: begin
+          if (dsp_rst_seen_sync) dsp_flag_q <= FLAG_REWAIT;
+        end
+        FLAG_REWAIT: begin
+          if (!dsp_rst_seen_sync) dsp_flag_q <= FLAG_RAISED;
+        end
+        FLAG_RAISED: begin
+          if (dsp_rst_seen_sync) dsp_flag_q <= FLAG_DONE;
+        end
+        FLAG_DONE: begin
+        end
+        default: begin
+          dsp_flag_q <= FLAG_WAIT;
+        end
+      endcase
     end
   end
+
+  assign dsp_rst_flag = dsp_flag_q[FLAG_BIT];
+  assign dsp_done = dsp_flag_q[FLAG_READY_BIT];
 
   // The APB reset is acknowledged only once no software commit is left and every receiver
   // is quiet, so a commit that has flipped finishes its drain first and no acknowledge
@@ -97,10 +121,10 @@ module stg_commit_ctrl
     end
   end
 
-  assign ready = dsp_ready_q && !apb_rst_flag_sync && !apb_rst_seen_q;
+  assign ready = dsp_done && !apb_rst_flag_sync && !apb_rst_seen_q;
 
-  assign cdc.dsp_rst_flag = dsp_rst_flag_q;
-  assign cdc.dsp_ready = dsp_ready_q;
+  assign cdc.dsp_rst_flag = dsp_rst_flag;
+  assign cdc.dsp_ready = dsp_done;
   assign cdc.apb_rst_seen = apb_rst_seen_q;
 
   // COMMIT REQUEST
@@ -116,7 +140,7 @@ module stg_commit_ctrl
   stg_hs_recv u_commit (
       .clk(clk_dsp),
       .rst_n(rst_dsp_n),
-      .decide(dsp_ready_q),
+      .decide(dsp_done),
       .ready(ready),
       .req_async(cdc.commit_req),
       .respond(sw_respond),
@@ -384,7 +408,7 @@ module stg_commit_ctrl
   stg_dsp_cmd u_cmd (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
-      .decide(dsp_ready_q),
+      .decide(dsp_done),
       .ready(ready),
       .quiet(cmd_quiet),
       .cmd_req_async(cdc.cmd_req),

@@ -13,6 +13,7 @@ module stg_apb_regs_chk
     input logic                         irq,
     // Crossing
     input logic                         apb_rst_flag,
+    input flag_state_e                  apb_flag_state,
     input logic                         apb_rst_seen_sync,
     input logic                         dsp_rst_flag,
     input logic                         dsp_ready_sync,
@@ -105,8 +106,8 @@ module stg_apb_regs_chk
   // OWN RESET
   a_reset_quiet :
   assert property (@(posedge pclk) disable iff (1'b0)
-      !presetn |=> !apb_rst_flag && !ready && !commit_req && (cmd_req == '0) && !hist_req &&
-          (clear_req == '0) && !irq);
+      !presetn |=> (apb_flag_state == FLAG_WAIT) && !apb_rst_flag && !ready && !commit_req &&
+          (cmd_req == '0) && !hist_req && (clear_req == '0) && !irq);
 
   // IN-RESET FLAGS
   a_flag_raise :
@@ -115,6 +116,17 @@ module stg_apb_regs_chk
   assert property (live_q && $fell(apb_rst_flag) |-> apb_rst_seen_q);
   a_ready_dsp :
   assert property (ready |-> dsp_ready_sync && !apb_rst_flag);
+
+  // Five codes, visited in order, and left for WAIT only by a reset
+  a_flag_code :
+  assert property (apb_flag_state inside {FLAG_WAIT, FLAG_FLUSH, FLAG_REWAIT, FLAG_RAISED,
+                                          FLAG_DONE});
+  a_flag_order :
+  assert property (live_q && !$stable(apb_flag_state) |->
+      apb_flag_state == flag_next($past(apb_flag_state)));
+  a_flag_bits :
+  assert property (apb_rst_flag == apb_flag_state[FLAG_BIT] &&
+      (!ready || apb_flag_state == FLAG_DONE));
 
   // REQUESTS
   // A request falls only on its answer, the acknowledge read high on two edges through the
@@ -227,6 +239,7 @@ bind stg_apb_regs stg_apb_regs_chk u_chk (
     .pslverr(pslverr),
     .irq(irq),
     .apb_rst_flag(cdc.apb_rst_flag),
+    .apb_flag_state(apb_flag_q),
     .apb_rst_seen_sync(apb_rst_seen_sync),
     .dsp_rst_flag(cdc.dsp_rst_flag),
     .dsp_ready_sync(dsp_ready_sync),

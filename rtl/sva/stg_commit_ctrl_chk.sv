@@ -9,6 +9,7 @@ module stg_commit_ctrl_chk
     input logic                         apb_rst_seen,
     input logic                         dsp_rst_flag,
     input logic                         dsp_ready,
+    input flag_state_e                  dsp_flag_state,
     input logic                         apb_rst_flag_sync,
     input logic                         dsp_rst_seen_sync,
     input logic                         commit_req,
@@ -196,18 +197,31 @@ module stg_commit_ctrl_chk
   // OWN RESET
   a_reset_state :
   assert property (@(posedge clk_dsp) disable iff (1'b0)
-      !rst_dsp_n |=> !dsp_rst_flag && !dsp_ready && !apb_rst_seen && !commit_ack &&
+      !rst_dsp_n |=> (dsp_flag_state == FLAG_WAIT) && !dsp_rst_flag && !dsp_ready &&
+          !apb_rst_seen && !commit_ack &&
           (cmd_ack == '0) && !hist_ack && (clear_ack == '0) && !work_tag &&
           (state == STATE_IDLE) && !flip);
 
   // IN-RESET FLAGS
-  // The flag rises only on a low seen sample after the reset and falls into DONE on a high
+  // The flag rises only on a low seen sample after the reset and falls only on a high one,
+  // the second time into DONE
   a_flag_raise :
   assert property (live_q && $rose(dsp_rst_flag) |-> !dsp_rst_seen_q && !dsp_ready_q);
   a_flag_clear :
-  assert property (live_q && $fell(dsp_rst_flag) |-> dsp_rst_seen_q && dsp_ready);
+  assert property (live_q && $fell(dsp_rst_flag) |-> dsp_rst_seen_q);
   a_flag_state :
   assert property (!(dsp_rst_flag && dsp_ready));
+
+  // Five codes, visited in order, and left for WAIT only by a reset
+  a_flag_code :
+  assert property (dsp_flag_state inside {FLAG_WAIT, FLAG_FLUSH, FLAG_REWAIT, FLAG_RAISED,
+                                          FLAG_DONE});
+  a_flag_order :
+  assert property (live_q && !$stable(dsp_flag_state) |->
+      dsp_flag_state == flag_next($past(dsp_flag_state)));
+  a_flag_bits :
+  assert property (dsp_rst_flag == dsp_flag_state[FLAG_BIT] &&
+      dsp_ready == (dsp_flag_state == FLAG_DONE));
   a_done_held :
   assert property (live_q && dsp_ready_q |-> dsp_ready);
   a_ready_done :
@@ -450,6 +464,7 @@ bind stg_commit_ctrl stg_commit_ctrl_chk u_chk (
     .apb_rst_seen(cdc.apb_rst_seen),
     .dsp_rst_flag(cdc.dsp_rst_flag),
     .dsp_ready(cdc.dsp_ready),
+    .dsp_flag_state(dsp_flag_q),
     .apb_rst_flag_sync(apb_rst_flag_sync),
     .dsp_rst_seen_sync(dsp_rst_seen_sync),
     .commit_req(cdc.commit_req),
