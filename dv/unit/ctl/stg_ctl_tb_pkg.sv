@@ -21,9 +21,10 @@ package stg_ctl_tb_pkg;
   // DSP edges after an APB reset within which a forgotten request may still be served
   localparam int unsigned FORGOTTEN_DSP_MAX = SYNC_STAGES + 4;
 
-  // Pclk and DSP edges after the later reset release by which the block must be ready
-  localparam int unsigned READY_PCLK_MAX = 16;
-  localparam int unsigned READY_DSP_MAX = 16;
+  // Pclk and DSP edges after the later reset release by which the block must be ready. The
+  // second raise of each flag adds four edges of each clock per crossing, eight in all.
+  localparam int unsigned READY_PCLK_MAX = 24;
+  localparam int unsigned READY_DSP_MAX = 24;
 
   // Last access phase, in pclk edges from the release edge, that still sees the flag handshake
   localparam int unsigned NOT_READY_PCLK = 3;
