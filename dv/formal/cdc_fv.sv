@@ -12,12 +12,15 @@ module cdc_fv (
 );
   // IN-RESET FLAGS
   // Model of the flag logic of stg_apb_regs (APB side) and stg_commit_ctrl (DSP side)
-  reg  apb_rst_flag_q;
-  reg  apb_done_q;
-  reg  dsp_rst_seen_q;
-  reg  dsp_rst_flag_q;
-  reg  dsp_done_q;
-  reg  apb_rst_seen_q;
+  localparam [2:0] FLAG_DONE = 3'b011;
+  reg  [2:0] apb_flag_q;  // flag, round, ready
+  reg  [2:0] dsp_flag_q;
+  wire       apb_rst_flag_q = apb_flag_q[2];
+  wire       apb_done_q = apb_flag_q[0];
+  wire       dsp_rst_flag_q = dsp_flag_q[2];
+  wire       dsp_done_q = dsp_flag_q[0];
+  reg        dsp_rst_seen_q;
+  reg        apb_rst_seen_q;
   wire apb_rst_seen_sync;
   wire dsp_rst_flag_sync;
   wire dsp_ready_sync;
@@ -70,39 +73,27 @@ module cdc_fv (
 
   assign dsp_rst_seen_sync = !dsp_rst_seen_sync_n;
 
-  // Flag states: WAIT (flag 0, done 0), RAISED (flag 1), DONE (done 1)
+  // Flag states, raised twice: a state other than DONE moves on when the synchronized seen
+  // equals its flag bit. A falling flag sets the round bit, and the ready bit takes the old
+  // round bit.
   always @(posedge clk_apb) begin
     if (!presetn) begin
-      apb_rst_flag_q <= 1'b0;
-      apb_done_q <= 1'b0;
+      apb_flag_q <= 3'b000;
       dsp_rst_seen_q <= 1'b0;
     end else begin
-      if (apb_rst_flag_q) begin
-        if (apb_rst_seen_sync) begin
-          apb_rst_flag_q <= 1'b0;
-          apb_done_q <= 1'b1;
-        end
-      end else if (!apb_done_q && !apb_rst_seen_sync) begin
-        apb_rst_flag_q <= 1'b1;
-      end
+      if (apb_flag_q != FLAG_DONE && apb_rst_seen_sync == apb_flag_q[2])
+        apb_flag_q <= apb_flag_q[2] ? {2'b01, apb_flag_q[1]} : {1'b1, apb_flag_q[1], 1'b0};
       dsp_rst_seen_q <= dsp_rst_flag_sync;
     end
   end
 
   always @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
-      dsp_rst_flag_q <= 1'b0;
-      dsp_done_q <= 1'b0;
+      dsp_flag_q <= 3'b000;
       apb_rst_seen_q <= 1'b0;
     end else begin
-      if (dsp_rst_flag_q) begin
-        if (dsp_rst_seen_sync) begin
-          dsp_rst_flag_q <= 1'b0;
-          dsp_done_q <= 1'b1;
-        end
-      end else if (!dsp_done_q && !dsp_rst_seen_sync) begin
-        dsp_rst_flag_q <= 1'b1;
-      end
+      if (dsp_flag_q != FLAG_DONE && dsp_rst_seen_sync == dsp_flag_q[2])
+        dsp_flag_q <= dsp_flag_q[2] ? {2'b01, dsp_flag_q[1]} : {1'b1, dsp_flag_q[1], 1'b0};
       if (!apb_rst_flag_sync) apb_rst_seen_q <= 1'b0;
       else if (!dsp_hold && recv_quiet && event_quiet) apb_rst_seen_q <= 1'b1;
     end

@@ -6,9 +6,9 @@
 # The ffe, slicer and mlse tasks are k-induction proofs. The mlse_data induction checks the
 # step of 14 frames only (see README.rst, Formal proofs). The regs_cdc_answers_bmc task is a
 # bounded run to depth 40 that shows a fault, not a proof.
-FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:answers regs_cdc:answers_bmc \
-	regs_cdc:progress regs_cdc:cover regs_cdc:cover_long cdr_loop decode:lr decode:sr ffe:lr16 \
-	ffe:lr32 ffe:sr16 slicer mlse:control mlse:data
+FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:fresh regs_cdc:answers \
+	regs_cdc:answers_bmc regs_cdc:progress regs_cdc:cover regs_cdc:cover_long cdr_loop decode:lr \
+	decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse:control mlse:data
 
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby
@@ -32,8 +32,7 @@ formal: $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(call formal_name,$(pr
 	  printf '%-20s %-8s %5s s  %s\n' $$name $$status $$seconds "$$verdict"; \
 	done; exit $$failed
 
-# Flip-flops of the handshake modules, those of their synchronizers apart (Cost of the
-# handshakes in doc/interface.rst)
+# Flip-flops of the handshake modules, those of their synchronizers apart
 .PHONY: regs-cdc-cost
 regs-cdc-cost:
 	@dv/formal/regs_cdc_cost.sh $(BUILD)

@@ -1,5 +1,6 @@
 [tasks]
 safety
+fresh
 answers
 answers_bmc
 progress
@@ -8,6 +9,7 @@ cover_long
 
 [options]
 safety: mode prove
+fresh: mode prove
 answers: mode prove
 answers: timeout 180
 # answers_bmc is no proof. It is the bounded run that reaches the stale acknowledge of HS-17
@@ -17,13 +19,14 @@ answers_bmc: depth 40
 progress: mode prove
 progress: timeout 180
 cover: mode cover
-cover: depth 30
+cover: depth 44
 cover_long: mode cover
-cover_long: depth 60
+cover_long: depth 76
 multiclock on
 
 [engines]
 safety: abc pdr
+fresh: abc pdr
 answers: abc pdr
 answers_bmc: abc bmc3
 progress: abc pdr
@@ -33,6 +36,7 @@ cover_long: smtbmc yices
 [script]
 read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff_fv.sv stg_hs_send.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_event_cdc_dst.sv stg_apb_bank.sv stg_apb_shadow.sv stg_apb_regs.sv stg_dsp_cmd.sv stg_commit_ctrl.sv stg_regs_cdc_flat.sv --top stg_regs_cdc_flat
 safety: read_verilog -formal -sv -DSAFETY regs_cdc_fv.sv
+fresh: read_verilog -formal -sv -DFRESH regs_cdc_fv.sv
 answers: read_verilog -formal -sv -DANSWERS regs_cdc_fv.sv
 answers_bmc: read_verilog -formal -sv -DANSWERS regs_cdc_fv.sv
 progress: read_verilog -formal -sv -DPROGRESS regs_cdc_fv.sv

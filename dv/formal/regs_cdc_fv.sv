@@ -53,6 +53,15 @@ module regs_cdc_fv (
   wire apb_seen;
   wire dsp_seen_sync;
   wire torn;
+  wire apb_flag_first;
+  wire apb_seen_first;
+  wire dsp_flag_first;
+  wire dsp_seen_first;
+  wire request_any;
+  wire receive_busy;
+  wire apb_round;
+  wire dsp_round;
+  wire apb_seen_sync;
 
   stg_regs_cdc_flat u_dut (
       .pclk(pclk),
@@ -92,7 +101,16 @@ module regs_cdc_fv (
       .dsp_done(dsp_done),
       .apb_seen(apb_seen),
       .dsp_seen_sync(dsp_seen_sync),
-      .torn(torn)
+      .torn(torn),
+      .apb_flag_first(apb_flag_first),
+      .apb_seen_first(apb_seen_first),
+      .dsp_flag_first(dsp_flag_first),
+      .dsp_seen_first(dsp_seen_first),
+      .request_any(request_any),
+      .receive_busy(receive_busy),
+      .apb_round(apb_round),
+      .dsp_round(dsp_round),
+      .apb_seen_sync(apb_seen_sync)
   );
 
   // PREVIOUS STEP
@@ -206,6 +224,106 @@ module regs_cdc_fv (
       a_dsp_reset_seen : assert (!(dsp_live && dsp_done && !dsp_done_g) || dsp_seen_after_q);
       a_apb_reset_seen : assert (!(apb_live && apb_done && !apb_done_g) || apb_seen_after_q);
 `endif
+    end
+  end
+
+`ifdef FRESH
+`define FRESH_TAGS
+`endif
+`ifdef COVER
+`define FRESH_TAGS
+`endif
+
+`ifdef FRESH_TAGS
+  // FRESH SAMPLES
+  // Each tag goes with the level beside it: bit 1 says that the level comes from a sample of
+  // the flag taken after the last reset of the flag's side, and bit 0 that the flag was
+  // raised for FLUSH. Only the tags of high levels matter. A first stage that holds something
+  // else than the input of the last step kept its old value, and its old tag.
+  reg apb_flag_g = 1'b0;
+  reg dsp_flag_g = 1'b0;
+  reg apb_round_g = 1'b0;
+  reg dsp_round_g = 1'b0;
+  reg [1:0] apb_seen_first_tag_q = 2'b00;  // DSP side, first stage of apb_rst_flag
+  reg [1:0] apb_seen_second_tag_q = 2'b00;
+  reg [1:0] apb_seen_tag_q = 2'b00;  // apb_rst_seen
+  reg [1:0] apb_answer_first_tag_q = 2'b00;  // configuration side, first stage of apb_rst_seen
+  reg [1:0] apb_answer_tag_q = 2'b00;
+  reg [1:0] dsp_seen_first_tag_q = 2'b00;  // configuration side, first stage of dsp_rst_flag
+  reg [1:0] dsp_seen_second_tag_q = 2'b00;
+  reg [1:0] dsp_seen_tag_q = 2'b00;  // dsp_rst_seen
+  reg [1:0] dsp_answer_first_tag_q = 2'b00;  // DSP side, first stage of dsp_rst_seen
+  reg [1:0] dsp_answer_tag_q = 2'b00;
+  reg request_since_q = 1'b0;  // a request raised since the last APB reset
+
+  wire [1:0] apb_sample_tag = {rst_dsp_n_g, rst_dsp_n_g && apb_flag_g && !apb_round_g};
+  wire [1:0] apb_seen_first_tag = apb_reset ? 2'b00 : !edge_dsp ? apb_seen_first_tag_q :
+      (apb_flag_first == apb_flag_g) ? apb_sample_tag : apb_seen_first_tag_q;
+  wire [1:0] apb_seen_second_tag = apb_reset ? 2'b00 : !edge_dsp ? apb_seen_second_tag_q :
+      rst_dsp_n_g ? apb_seen_first_tag_q : 2'b00;
+  wire apb_seen_rise = dsp_live && apb_seen && !apb_seen_g;
+  wire [1:0] apb_seen_tag = apb_reset ? 2'b00 :
+      apb_seen_rise ? apb_seen_second_tag_q : apb_seen_tag_q;
+  wire [1:0] apb_answer_first_tag = apb_reset ? 2'b00 : !edge_apb ? apb_answer_first_tag_q :
+      (apb_seen_first == apb_seen_g) ? apb_seen_tag_q : apb_answer_first_tag_q;
+  wire [1:0] apb_answer_tag = apb_reset ? 2'b00 :
+      edge_apb ? apb_answer_first_tag_q : apb_answer_tag_q;
+
+  wire [1:0] dsp_sample_tag = {presetn_g, presetn_g && dsp_flag_g && !dsp_round_g};
+  wire [1:0] dsp_seen_first_tag = dsp_reset ? 2'b00 : !edge_apb ? dsp_seen_first_tag_q :
+      (dsp_flag_first == dsp_flag_g) ? dsp_sample_tag : dsp_seen_first_tag_q;
+  wire [1:0] dsp_seen_second_tag = dsp_reset ? 2'b00 : !edge_apb ? dsp_seen_second_tag_q :
+      presetn_g ? dsp_seen_first_tag_q : 2'b00;
+  wire dsp_seen_rise = apb_live && dsp_seen && !dsp_seen_g;
+  wire [1:0] dsp_seen_tag = dsp_reset ? 2'b00 :
+      dsp_seen_rise ? dsp_seen_second_tag_q : dsp_seen_tag_q;
+  wire [1:0] dsp_answer_first_tag = dsp_reset ? 2'b00 : !edge_dsp ? dsp_answer_first_tag_q :
+      (dsp_seen_first == dsp_seen_g) ? dsp_seen_tag_q : dsp_answer_first_tag_q;
+  wire [1:0] dsp_answer_tag = dsp_reset ? 2'b00 :
+      edge_dsp ? dsp_answer_first_tag_q : dsp_answer_tag_q;
+
+  // Flag states leaving FLUSH and RAISED on this edge, with the tag of the seen they read
+  wire apb_flush_end = apb_live && apb_flag_g && !apb_flag && !apb_done;
+  wire apb_raised_end = apb_live && apb_done && !apb_done_g;
+  wire dsp_flush_end = dsp_live && dsp_flag_g && !dsp_flag && !dsp_done;
+  wire dsp_raised_end = dsp_live && dsp_done && !dsp_done_g;
+
+  always @($global_clock) begin
+    apb_flag_g <= apb_flag;
+    dsp_flag_g <= dsp_flag;
+    apb_round_g <= apb_round;
+    dsp_round_g <= dsp_round;
+    apb_seen_first_tag_q <= apb_seen_first_tag;
+    apb_seen_second_tag_q <= apb_seen_second_tag;
+    apb_seen_tag_q <= apb_seen_tag;
+    apb_answer_first_tag_q <= apb_answer_first_tag;
+    apb_answer_tag_q <= apb_answer_tag;
+    dsp_seen_first_tag_q <= dsp_seen_first_tag;
+    dsp_seen_second_tag_q <= dsp_seen_second_tag;
+    dsp_seen_tag_q <= dsp_seen_tag;
+    dsp_answer_first_tag_q <= dsp_answer_first_tag;
+    dsp_answer_tag_q <= dsp_answer_tag;
+    if (apb_reset) request_since_q <= 1'b0;
+    else if (request_any) request_since_q <= 1'b1;
+  end
+`endif
+
+`ifdef FRESH
+  always @(*) begin
+    if (live) begin
+      // Own flag answered: DONE only on a fresh seen, read by the flag state on this edge
+      a_apb_own_flag : assert (!apb_raised_end || apb_answer_tag_q[1]);
+      a_dsp_own_flag : assert (!dsp_raised_end || dsp_answer_tag_q[1]);
+      // Quiet at the APB seen: a fresh seen finds every forgotten request gone
+      a_apb_seen_quiet :
+      assert (!(apb_seen_rise && apb_seen_second_tag_q[1] && !request_since_q) ||
+          !receive_busy);
+    end
+  end
+`endif
+
+  always @(*) begin
+    if (live) begin
 `ifdef ANSWERS
       // Active bank: after dsp_ready is read low, only a DONE raised since makes a bank active
       a_active_bank : assert (!(apb_live && active_valid && !active_valid_g) || !stale_q);
@@ -414,7 +532,13 @@ module regs_cdc_fv (
   reg done_before_q = 1'b0;  // the DSP flag state reached DONE before the last DSP reset
   reg done_then_q = 1'b0;
 
+  reg ready_before_q = 1'b0;  // the configuration side was ready, no reset since
+  reg apb_seen_sync_g = 1'b0;
+
   always @($global_clock) begin
+    if (apb_reset || dsp_reset) ready_before_q <= 1'b0;
+    else if (apb_ready) ready_before_q <= 1'b1;
+    apb_seen_sync_g <= apb_seen_sync;
     if (dsp_reset) done_before_q <= done_then_q;
     if (dsp_reset) done_then_q <= 1'b0;
     else if (dsp_done) done_then_q <= 1'b1;
@@ -427,6 +551,12 @@ module regs_cdc_fv (
       c_torn : cover (torn);
       c_done_twice : cover (dsp_live && dsp_done && !dsp_done_g && done_before_q);
       c_apb_ready_first : cover (apb_ready && !dsp_ready);
+      c_apb_flush_stale : cover (apb_flush_end && !apb_answer_tag_q[1]);
+      c_dsp_flush_stale : cover (dsp_flush_end && !dsp_answer_tag_q[1]);
+      c_apb_done_on_flush : cover (apb_raised_end && apb_answer_tag_q[0]);
+      c_dsp_done_on_flush : cover (dsp_raised_end && dsp_answer_tag_q[0]);
+      c_apb_seen_again : cover (ready_before_q && apb_live && apb_seen_sync && !apb_seen_sync_g);
+      c_dsp_seen_again : cover (ready_before_q && dsp_seen_rise);
     end
   end
 `endif

@@ -41,7 +41,17 @@ module stg_regs_cdc_flat
     output logic             dsp_done,
     output logic             apb_seen,
     output logic             dsp_seen_sync,
-    output logic             torn
+    output logic             torn,
+    // First synchronizer stages of the flags and seens, and every request and acknowledge
+    output logic             apb_flag_first,
+    output logic             apb_seen_first,
+    output logic             dsp_flag_first,
+    output logic             dsp_seen_first,
+    output logic             request_any,
+    output logic             receive_busy,
+    output logic             apb_round,
+    output logic             dsp_round,
+    output logic             apb_seen_sync
 );
   stg_cdc_if cdc ();
   stg_set_if sets ();
@@ -150,8 +160,8 @@ module stg_regs_cdc_flat
   assign take_data[3] = u_regs.commit_result_sync;
 
   assign apb_ready = u_regs.ready;
-  assign apb_flag = u_regs.apb_rst_flag_q;
-  assign apb_done = u_regs.apb_ready_q;
+  assign apb_flag = u_regs.apb_rst_flag;
+  assign apb_done = u_regs.apb_done;
   assign dsp_seen = u_regs.dsp_rst_seen_q;
   assign dsp_ready_sync = u_regs.dsp_ready_sync;
   assign active_valid = u_regs.active_valid_q;
@@ -202,11 +212,40 @@ module stg_regs_cdc_flat
   };
 
   assign dsp_ready = u_ctrl.ready;
-  assign dsp_flag = u_ctrl.dsp_rst_flag_q;
-  assign dsp_done = u_ctrl.dsp_ready_q;
+  assign dsp_flag = u_ctrl.dsp_rst_flag;
+  assign dsp_done = u_ctrl.dsp_done;
   assign apb_seen = u_ctrl.apb_rst_seen_q;
   assign dsp_seen_sync = u_ctrl.dsp_rst_seen_sync;
   assign torn = u_regs.u_hist_data_sync.torn;
+
+  assign apb_flag_first = u_ctrl.u_apb_rst_flag_sync.first_q;
+  assign apb_seen_first = u_regs.u_apb_rst_seen_sync.first_q;
+  assign dsp_flag_first = u_regs.u_dsp_rst_flag_sync.first_q;
+  assign dsp_seen_first = u_ctrl.u_dsp_rst_seen_sync.first_q;
+  assign apb_round = u_regs.apb_flag_q[1];
+  assign dsp_round = u_ctrl.dsp_flag_q[1];
+  assign apb_seen_sync = u_regs.apb_rst_seen_sync;
+
+  // Every request receiver: both synchronizer stages and the acknowledge
+  logic [CMDS-1:0] cmd_stages;
+  logic [DSP_EVENTS-1:0] clear_stages;
+
+  for (genvar index = 0; index < CMDS; index++) begin : g_cmd_stages
+    assign cmd_stages[index] = u_ctrl.u_cmd.g_cmd[index].u_cmd.u_req_sync.first_q ||
+        u_ctrl.u_cmd.g_cmd[index].u_cmd.u_req_sync.second_q;
+  end
+
+  for (genvar index = 0; index < DSP_EVENTS; index++) begin : g_clear_stages
+    assign clear_stages[index] = u_ctrl.u_cmd.g_event[index].u_event.u_clear.u_req_sync.first_q ||
+        u_ctrl.u_cmd.g_event[index].u_event.u_clear.u_req_sync.second_q;
+  end
+
+  assign request_any = cdc.commit_req || cdc.hist_req || (cdc.cmd_req != '0) ||
+      (cdc.clear_req != '0);
+  assign receive_busy = (cmd_stages != '0) || (clear_stages != '0) ||
+      u_ctrl.u_commit.u_req_sync.first_q || u_ctrl.u_commit.u_req_sync.second_q ||
+      u_ctrl.u_cmd.u_hist.u_req_sync.first_q || u_ctrl.u_cmd.u_hist.u_req_sync.second_q ||
+      cdc.commit_ack || cdc.hist_ack || (cdc.cmd_ack != '0) || (cdc.clear_ack != '0);
 
   logic unused;
   assign unused = ^{prdata, pready, pslverr, irq, flip, cmd_pulse, hist_rd_addr, sets.set0,
