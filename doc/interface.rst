@@ -569,8 +569,9 @@ fresh or not by carrying a bit with every flag sample through both synchronizers
        (48 + 19) R steps, and every raised request is answered within the bounds above
        expressed in R-step intervals
 
-Own flag answered and quiet at the APB seen belong to the safety task. The properties other
-than progress are safety properties and are proved by ``abc pdr``, not bounded.
+The properties other than progress are safety properties and are proved by ``abc pdr``,
+not bounded. Own flag answered and quiet at the APB seen are proved in a task of their own
+(``regs_cdc_fresh``).
 
 Cover statements must reach, on each side, WAIT with the seen still high, FLUSH ended by a
 seen that is not fresh, DONE on the seen raised for the FLUSH flag, and the seen rising
