@@ -287,10 +287,12 @@ other value.
 
 When DONE is reached on the seen of the FLUSH flag, samples of the REWAIT and RAISED flags
 are still crossing, and the seen falls, rises and falls once more. How many such samples
-cross depends on the clock ratio. A ready bit can therefore fall once after its first rise
-before it stays high: COMMIT_STATUS.ready after a reset of either side, and the DSP side's
-ready after an APB reset. Software must retry a COMMIT, CMD or HIST_ADDR write refused with
-PSLVERR once it has read COMMIT_STATUS.ready as 1 again.
+cross depends on the clock ratio. COMMIT_STATUS.ready can therefore fall once after its
+first rise before it stays high, after a reset of either side. Software must retry a
+COMMIT, CMD or HIST_ADDR write refused with PSLVERR once it has read COMMIT_STATUS.ready as
+1 again. The DSP side's ready after an APB reset is high between the two raises, falls with
+each of them, and can fall once more after DONE. It serves nothing between the raises,
+because no request can be raised before the APB flag state is DONE.
 
 The configuration side learns of a DSP reset first from ``dsp_ready``, which falls on the
 reset edge, and then from the flag, which the DSP side raises however short the reset was
