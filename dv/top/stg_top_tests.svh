@@ -398,7 +398,8 @@ task automatic test_reset_apb(variant_e variant);
               "ID read in the first cycle: 0x%08h, PSLVERR %0d", data, slverr));
   wait_ready(waited);
   $display("APB reset: ready %0d pclk cycles after the first access", waited);
-  expect_that(waited <= 16, $sformatf("flag handshake took %0d pclk cycles", waited));
+  // The 16 cycles of the single raise and the 8 Td + 8 Tp (13 pclk cycles) of the second
+  expect_that(waited <= 29, $sformatf("flag handshake took %0d pclk cycles", waited));
   reg_read(REG_COMMIT_STATUS, data);
   expect_that(data[3] == 1'b0 && data[2:1] == RESULT_NONE, $sformatf(
               "COMMIT_STATUS after APB reset 0x%08h", data));
