@@ -60,8 +60,7 @@ module stg_apb_regs
   // Samples taken before a reset can set three levels of the seen, and the fourth one,
   // which ends RAISED, is fresh only with two synchronizer stages.
   if (SYNC_STAGES != FLAG_SYNC_STAGES) begin : g_sync_stages
-    $fatal(1, "stg_apb_regs: the in-reset flag handshake needs SYNC_STAGES = %0d",
-           FLAG_SYNC_STAGES);
+    $fatal(1, "stg_apb_regs: the flag handshake needs SYNC_STAGES = %0d", FLAG_SYNC_STAGES);
   end
 
   // Reset to 1 so that the flag waits for a real low sample of the seen

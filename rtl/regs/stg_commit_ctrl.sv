@@ -52,8 +52,7 @@ module stg_commit_ctrl
   // Samples taken before a reset can set three levels of the seen, and the fourth one,
   // which ends RAISED, is fresh only with two synchronizer stages.
   if (SYNC_STAGES != FLAG_SYNC_STAGES) begin : g_sync_stages
-    $fatal(1, "stg_commit_ctrl: the in-reset flag handshake needs SYNC_STAGES = %0d",
-           FLAG_SYNC_STAGES);
+    $fatal(1, "stg_commit_ctrl: the flag handshake needs SYNC_STAGES = %0d", FLAG_SYNC_STAGES);
   end
 
   stg_sync_2ff #(

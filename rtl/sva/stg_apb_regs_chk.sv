@@ -118,12 +118,19 @@ module stg_apb_regs_chk
   assert property (ready |-> dsp_ready_sync && !apb_rst_flag);
 
   // Five codes, visited in order, and left for WAIT only by a reset
+  flag_state_e apb_flag_state_q;
+  flag_state_e apb_flag_expected;
+
+  always_ff @(posedge pclk) apb_flag_state_q <= apb_flag_state;
+
+  assign apb_flag_expected = flag_next(apb_flag_state_q);
+
   a_flag_code :
   assert property (apb_flag_state inside {FLAG_WAIT, FLAG_FLUSH, FLAG_REWAIT, FLAG_RAISED,
                                           FLAG_DONE});
   a_flag_order :
-  assert property (live_q && !$stable(apb_flag_state) |->
-      apb_flag_state == flag_next($past(apb_flag_state)));
+  assert property (live_q && (apb_flag_state != apb_flag_state_q) |->
+      apb_flag_state == apb_flag_expected);
   a_flag_bits :
   assert property (apb_rst_flag == apb_flag_state[FLAG_BIT] &&
       (!ready || apb_flag_state == FLAG_DONE));

@@ -213,12 +213,19 @@ module stg_commit_ctrl_chk
   assert property (!(dsp_rst_flag && dsp_ready));
 
   // Five codes, visited in order, and left for WAIT only by a reset
+  flag_state_e dsp_flag_state_q;
+  flag_state_e dsp_flag_expected;
+
+  always_ff @(posedge clk_dsp) dsp_flag_state_q <= dsp_flag_state;
+
+  assign dsp_flag_expected = flag_next(dsp_flag_state_q);
+
   a_flag_code :
   assert property (dsp_flag_state inside {FLAG_WAIT, FLAG_FLUSH, FLAG_REWAIT, FLAG_RAISED,
                                           FLAG_DONE});
   a_flag_order :
-  assert property (live_q && !$stable(dsp_flag_state) |->
-      dsp_flag_state == flag_next($past(dsp_flag_state)));
+  assert property (live_q && (dsp_flag_state != dsp_flag_state_q) |->
+      dsp_flag_state == dsp_flag_expected);
   a_flag_bits :
   assert property (dsp_rst_flag == dsp_flag_state[FLAG_BIT] &&
       dsp_ready == (dsp_flag_state == FLAG_DONE));
