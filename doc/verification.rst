@@ -317,6 +317,12 @@ Features
        ``ctl_*_apb_reset_dsp_handshake``
      - ``stg_ctl_cdc_chk``; the flag and returned-value assertions of
        ``stg_commit_ctrl_chk`` and ``stg_apb_regs_chk``
+   * - two APB resets close together, a START forgotten in the second and START written
+       again once ready: the clocks, resets and writes of the ``regs_cdc_answers_bmc``
+       counterexample step by step, with the first synchronizer stages that the trace
+       resolves one edge late put back to their old value after the edge
+     - ``ctl_*_apb_reset_twice_start``
+     - ``stg_ctl_cdc_chk``; the answers of the control-bench model
    * - SNAPSHOT and histogram read across a DSP reset: the reset falls while the request
        crosses, while the acknowledge is high, after the answer is taken and after the
        handshake has ended; a request written while the reset is held and just after its
@@ -481,7 +487,10 @@ Design review
      - ``make regs-cdc-cost``
      - 
    * - HS-17
-     - ``regs_cdc_answers_bmc`` (fails)
+     - ``regs_cdc_answers_bmc`` (fails), ``ctl_*_apb_reset_twice_start`` (fails on the
+       single raise: the START written after the second APB reset is read as not served in
+       CMD_STATUS and never pulsed, and the bench first reports "request 1 rose while not
+       ready or acknowledged")
      - 
    * - TG-1
      - ``*160_inservice_commits_*``, ``cdr_*160_track_gear`` (phase error of the second gear

@@ -70,6 +70,18 @@ function automatic void check_outcome(int blocked, logic slverr, string what);
   if (blocked == 0 && slverr !== 1'b0) bench_error({what, " returned PSLVERR"});
 endfunction
 
+// Commands of a CMD write that returned no PSLVERR, at its access edge
+function automatic void note_cmd_accept(logic [CMDS-1:0] commands);
+  for (int command = 0; command < CMDS; command++) begin
+    if (commands[command]) begin
+      cmd_accepted[command]++;
+      cmd_accept_pclk[command] = pclk_edges;
+      model.cmd_busy_possible[command] = 1'b1;
+      model.port_accept(command, status_count);
+    end
+  end
+endfunction
+
 // Write with the model check of its outcome and effect
 task automatic write_reg_strobe(input logic [ADDR_W-1:0] addr, input word_t data,
                                 input logic [3:0] strobe, output logic slverr);
@@ -119,16 +131,7 @@ task automatic write_reg_strobe(input logic [ADDR_W-1:0] addr, input word_t data
     end
     REG_KIND_CMD: begin
       check_outcome(blocked, slverr, $sformatf("CMD 0x%02h", counted[CMDS-1:0]));
-      if (slverr === 1'b0) begin
-        for (int command = 0; command < CMDS; command++) begin
-          if (counted[command]) begin
-            cmd_accepted[command]++;
-            cmd_accept_pclk[command] = pclk_edges;
-            model.cmd_busy_possible[command] = 1'b1;
-            model.port_accept(command, status_count);
-          end
-        end
-      end
+      if (slverr === 1'b0) note_cmd_accept(counted[CMDS-1:0]);
     end
     REG_KIND_HIST_ADDR: begin
       check_outcome(blocked, slverr, "HIST_ADDR write");

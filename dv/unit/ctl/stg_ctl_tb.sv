@@ -16,10 +16,14 @@ module stg_ctl_tb;
   logic clk_dsp;
   logic pclk;
   logic pclk_run;
+  bit clocks_held;  // the test drives both clocks
 
   initial begin
     clk_dsp = 1'b0;
-    forever #(DSP_HALF) clk_dsp = ~clk_dsp;
+    forever begin
+      #(DSP_HALF);
+      if (!clocks_held) clk_dsp = ~clk_dsp;
+    end
   end
 
   // A stopped pclk stays low and restarts with a rising edge
@@ -27,7 +31,7 @@ module stg_ctl_tb;
     pclk = 1'b0;
     forever begin
       #(APB_HALF);
-      if (pclk_run || pclk) pclk = ~pclk;
+      if (!clocks_held && (pclk_run || pclk)) pclk = ~pclk;
     end
   end
 
@@ -121,6 +125,7 @@ module stg_ctl_tb;
 
   // Observations
   int cmd_pulses[CMDS];
+  longint cmd_pulse_edges[CMDS][$];
   longint flip_edges[$];
   longint level_fall_edges[DSP_EVENTS][$];
   longint clear_ack_rise_edges[DSP_EVENTS][$];
@@ -201,7 +206,10 @@ module stg_ctl_tb;
 
       // Commands, one cycle each
       for (int command = 0; command < CMDS; command++) begin
-        if (cmd_pulse[command] === 1'b1) cmd_pulses[command]++;
+        if (cmd_pulse[command] === 1'b1) begin
+          cmd_pulses[command]++;
+          cmd_pulse_edges[command].push_back(dsp_edges);
+        end
       end
 
       // Event levels and clears
@@ -345,6 +353,7 @@ module stg_ctl_tb;
     model = new(VARIANT, LANES);
     model.hist_salt = 16'($urandom);
     pclk_run = 1'b1;
+    clocks_held = 1'b0;
     rst_dsp_n = 1'b0;
     apb.presetn = 1'b0;
     event_request = '0;

@@ -1006,6 +1006,216 @@ task automatic test_apb_reset_dsp_handshake();
   end
 endtask
 
+// TWO APB RESETS AND A FORGOTTEN START
+// Steps 0 to 36 of the regs_cdc_answers_bmc counterexample (design review, Findings of the
+// regs_cdc proofs), one character a step. An edge samples the levels of the step before.
+localparam string REPLAY_PCLK = "0101010100011010101010101010101010101";
+localparam string REPLAY_CLK_DSP = "1101011010101010101110101101000001000";
+localparam string REPLAY_PRESETN = "0010101000100101010110011101011101010";
+localparam string REPLAY_RST_DSP_N = "0000100101110001110001011010100010000";
+localparam int unsigned REPLAY_STEPS = 37;
+localparam int unsigned REPLAY_STEP = 1000;  // ps
+localparam int unsigned REPLAY_APB_RESET = 22;  // step of the second APB reset edge
+
+// Synchronizers whose first stage resolves one edge late in the counterexample
+typedef enum int {
+  LATE_DSP_RST_FLAG,
+  LATE_DSP_READY,
+  LATE_COMMIT_ACK,
+  LATE_START_ACK,
+  LATE_CLEAR_ACK,
+  LATE_CMD3_ACK,
+  LATE_APB_RST_FLAG,
+  LATE_DSP_RST_SEEN,
+  LATE_START_REQ,
+  LATE_SYNCS
+} late_sync_e;
+
+function automatic logic [LATE_SYNCS-1:0] replay_late(int step);
+  logic [LATE_SYNCS-1:0] late;
+  late = '0;
+  case (step)
+    3: begin
+      late[LATE_COMMIT_ACK] = 1'b1;
+      late[LATE_DSP_READY]  = 1'b1;
+    end
+    5: late[LATE_DSP_RST_FLAG] = 1'b1;
+    16: begin
+      late[LATE_DSP_READY] = 1'b1;
+      late[LATE_APB_RST_FLAG] = 1'b1;
+    end
+    22: late[LATE_DSP_RST_SEEN] = 1'b1;
+    24: late[LATE_DSP_RST_FLAG] = 1'b1;
+    26: late[LATE_DSP_READY] = 1'b1;
+    28: begin
+      late[LATE_START_ACK] = 1'b1;
+      late[LATE_CLEAR_ACK] = 1'b1;
+      late[LATE_CMD3_ACK]  = 1'b1;
+    end
+    33: late[LATE_START_REQ] = 1'b1;
+    default: ;
+  endcase
+  return late;
+endfunction
+
+function automatic logic first_stage(late_sync_e sync);
+  case (sync)
+    LATE_DSP_RST_FLAG: return u_regs.u_dsp_rst_flag_sync.stage_q[0];
+    LATE_DSP_READY: return u_regs.u_dsp_ready_sync.stage_q[0];
+    LATE_COMMIT_ACK: return u_regs.u_commit.u_ack_sync.stage_q[0];
+    LATE_START_ACK: return u_regs.g_cmd[CMD_START].u_cmd.u_ack_sync.stage_q[0];
+    LATE_CLEAR_ACK: return u_regs.g_cmd[CMD_CLEAR].u_cmd.u_ack_sync.stage_q[0];
+    LATE_CMD3_ACK: return u_regs.g_cmd[3].u_cmd.u_ack_sync.stage_q[0];
+    LATE_APB_RST_FLAG: return u_ctrl.u_apb_rst_flag_sync.stage_q[0];
+    LATE_DSP_RST_SEEN: return u_ctrl.u_dsp_rst_seen_sync.stage_q[0];
+    default: return u_ctrl.u_cmd.g_cmd[CMD_START].u_cmd.u_req_sync.stage_q[0];
+  endcase
+endfunction
+
+// Puts back the value the first stage held before the edge, as a flip-flop that resolved late
+task automatic keep_first_stage(late_sync_e sync, logic value);
+  /*verilator no_inline_task*/
+  case (sync)
+    LATE_DSP_RST_FLAG: u_regs.u_dsp_rst_flag_sync.stage_q[0] <= value;
+    LATE_DSP_READY: u_regs.u_dsp_ready_sync.stage_q[0] <= value;
+    LATE_COMMIT_ACK: u_regs.u_commit.u_ack_sync.stage_q[0] <= value;
+    LATE_START_ACK: u_regs.g_cmd[CMD_START].u_cmd.u_ack_sync.stage_q[0] <= value;
+    LATE_CLEAR_ACK: u_regs.g_cmd[CMD_CLEAR].u_cmd.u_ack_sync.stage_q[0] <= value;
+    LATE_CMD3_ACK: u_regs.g_cmd[3].u_cmd.u_ack_sync.stage_q[0] <= value;
+    LATE_APB_RST_FLAG: u_ctrl.u_apb_rst_flag_sync.stage_q[0] <= value;
+    LATE_DSP_RST_SEEN: u_ctrl.u_dsp_rst_seen_sync.stage_q[0] <= value;
+    default: u_ctrl.u_cmd.g_cmd[CMD_START].u_cmd.u_req_sync.stage_q[0] <= value;
+  endcase
+endtask
+
+// Write whose access phase is sampled by the pclk edge of the given step. The reads of the
+// counterexample change nothing and are left out.
+function automatic bit replay_write(int step, output logic [ADDR_W-1:0] addr, output word_t data);
+  addr = REG_CMD;
+  case (step)
+    14: data = 32'h3;
+    20: data = 32'hd;
+    22: data = 32'h2;
+    30: data = 32'h3;
+    32: data = 32'h1;
+    24: begin
+      addr = REG_HIST_ADDR;
+      data = 32'h2;
+    end
+    26: begin
+      addr = REG_HIST_ADDR;
+      data = 32'h3;
+    end
+    default: return 0;
+  endcase
+  return 1;
+endfunction
+
+// The counterexample starts with the DSP flag raised and both sides then reset. We get there
+// with a DSP reset and hold both clocks on the edge that raises the flag. The bench state
+// differs from the trace only where the trace keeps a first stage at its reset value.
+task automatic test_apb_reset_twice_start();
+  /*verilator no_inline_task*/
+  logic [LATE_SYNCS-1:0] late;
+  logic first_before[LATE_SYNCS];
+  logic [ADDR_W-1:0] addr;
+  word_t data;
+  bit write_due;
+  bit accepted;
+  bit start_written;
+  longint reset_dsp_edge;
+  int forgotten_pulses;
+  int later_pulses;
+  dsp_reset_pulse(1);
+  for (int count = 0; count < 100 && cdc.dsp_rst_flag !== 1'b1; count++) @(posedge clk_dsp);
+  if (cdc.dsp_rst_flag !== 1'b1) begin
+    bench_error("DSP flag not raised after a DSP reset");
+    return;
+  end
+  clocks_held = 1'b1;
+
+  start_written = 0;
+  reset_dsp_edge = 0;
+  write_due = 0;
+  for (int step = 0; step < int'(REPLAY_STEPS); step++) begin
+    // Edges of the step
+    late = (step == 0) ? '0 : replay_late(step);
+    for (int sync = 0; sync < LATE_SYNCS; sync++) first_before[sync] = first_stage(late_sync_e'(sync));
+    accepted = write_due && apb.presetn === 1'b1 && apb.pslverr === 1'b0 &&
+        REPLAY_PCLK[step] == "1";
+    pclk = (REPLAY_PCLK[step] == "1");
+    clk_dsp = (REPLAY_CLK_DSP[step] == "1");
+    #(REPLAY_STEP / 10);
+    for (int sync = 0; sync < LATE_SYNCS; sync++) begin
+      if (late[sync]) keep_first_stage(late_sync_e'(sync), first_before[sync]);
+    end
+
+    // The write sampled by this edge
+    if (accepted) begin
+      if (addr == REG_CMD) begin
+        note_cmd_accept(data[CMDS-1:0]);
+        if (data[CMD_START] && step > int'(REPLAY_APB_RESET)) start_written = 1;
+      end else begin
+        model.hist_addr = 9'(data);
+        model.port_accept(HIST_PORT, status_count);
+        hist_busy_possible = 1;
+        hist_accept_pclk   = pclk_edges;
+      end
+    end
+    if (step == int'(REPLAY_APB_RESET)) reset_dsp_edge = dsp_edges;
+    if (trace)
+      $display("[%0t] step %0d pclk %b clk_dsp %b flags %b%b%b%b%b ready %b%b START %b%b",
+               $realtime, step, pclk, clk_dsp, cdc.apb_rst_flag, cdc.apb_rst_seen,
+               cdc.dsp_rst_flag, cdc.dsp_rst_seen, cdc.dsp_ready, u_regs.ready, u_ctrl.ready,
+               cdc.cmd_req[CMD_START], cdc.cmd_ack[CMD_START]);
+
+    // Levels of the step
+    #(REPLAY_STEP / 10);
+    apb.presetn = (REPLAY_PRESETN[step] == "1");
+    rst_dsp_n = (REPLAY_RST_DSP_N[step] == "1");
+    write_due = (step + 1 < int'(REPLAY_STEPS)) && replay_write(step + 1, addr, data);
+    apb.psel = write_due;
+    apb.penable = write_due;
+    apb.pwrite = write_due;
+    apb.paddr = write_due ? addr : '0;
+    apb.pwdata = write_due ? data : '0;
+    apb.pstrb = write_due ? 4'hf : 4'h0;
+    #(REPLAY_STEP - 2 * (REPLAY_STEP / 10));
+  end
+
+  // Free clocks from here
+  apb.presetn = 1'b1;
+  rst_dsp_n = 1'b1;
+  clocks_held = 1'b0;
+
+  // The START written after the second APB reset is served once. One written later stands
+  // for it when the replay ends before the configuration side is ready.
+  if (!start_written) begin
+    wait_ready(5.0);
+    write_reg(REG_CMD, 32'(1 << CMD_START));
+  end
+  wait_cmd_idle(CMD_START);
+  read_reg(REG_CMD_STATUS, data);
+  if (data[16+CMD_START])
+    bench_error("START written after the second APB reset answered as not served");
+  dsp_wait(8);
+
+  // The START that the reset forgot may be served only from its synchronizer. The one
+  // written after the reset needs two DSP edges to cross, so it is never served that early.
+  forgotten_pulses = 0;
+  later_pulses = 0;
+  foreach (cmd_pulse_edges[CMD_START][index]) begin
+    if (cmd_pulse_edges[CMD_START][index] <= reset_dsp_edge) continue;
+    if (cmd_pulse_edges[CMD_START][index] <= reset_dsp_edge + SYNC_STAGES + 2) forgotten_pulses++;
+    else later_pulses++;
+  end
+  if (forgotten_pulses > 1)
+    bench_error($sformatf("START forgotten in the APB reset served %0d times", forgotten_pulses));
+  if (later_pulses != 1)
+    bench_error($sformatf(
+                "START written after the second APB reset served %0d times", later_pulses));
+endtask
+
 // SNAPSHOT AND HISTOGRAM READ ACROSS A DSP RESET
 typedef enum int {
   PHASE_CROSSING,  // request high, no acknowledge yet: refused
@@ -1235,6 +1445,7 @@ task automatic run_test(string name);
     "dsp_reset_twice_start": test_dsp_reset_twice_start();
     "dsp_reset_twice_commit": test_dsp_reset_twice_commit();
     "apb_reset_dsp_handshake": test_apb_reset_dsp_handshake();
+    "apb_reset_twice_start": test_apb_reset_twice_start();
     "snapshot_dsp_reset": test_port_dsp_reset(CMD_SNAPSHOT);
     "hist_dsp_reset": test_port_dsp_reset(HIST_PORT);
     default: bench_error({"unknown test ", name});
