@@ -317,6 +317,13 @@ Features
        ``ctl_*_apb_reset_dsp_handshake``
      - ``stg_ctl_cdc_chk``; the flag and returned-value assertions of
        ``stg_commit_ctrl_chk`` and ``stg_apb_regs_chk``
+   * - both ends of the clock range of the specification: ``pclk`` at the frequency of
+       ``clk_dsp`` (a third of a period apart, so that no edges coincide) and at one
+       sixteenth of it, set by ``+PCLK_PERIOD_PS`` and ``+PCLK_PHASE_PS``
+     - ``ctl_lr_dsp_reset_mid``, ``ctl_lr_apb_reset_mid``, ``ctl_lr_commit_groups`` and
+       ``ctl_lr_apb_reset_dsp_handshake``, each with the suffix ``_pclk_equal`` and
+       ``_pclk_div16``
+     - ``stg_ctl_cdc_chk``; ``c_commit_cancel_apb_reset`` is not hit at the equal end
    * - two APB resets close together, a START forgotten in the second and START written
        again once ready: the clocks, resets and writes of the ``regs_cdc_answers_bmc``
        counterexample step by step, with the first synchronizer stages that the trace
@@ -777,7 +784,8 @@ and the first block of the new tag ends the ramp.
    * - ``c_upd_after_flip_carry``
      - ``ctl_lr_random``, ``lr32_adapt_bounds_lr``, ``lr32_adapt_shape_lr`` and 9 more
    * - ``c_commit_cancel_apb_reset``
-     - ``ctl_lr_apb_reset_copy``, ``ctl_lr_apb_reset_far_epoch``, ``ctl_lr_apb_reset_mid`` and 2 more
+     - excluded, not reachable with ``pclk`` no faster than ``clk_dsp``
+       (``dv/coverage_exclusions.txt``)
    * - ``c_commit_abort_waiting``
      - ``ctl_lr_seq_abort``, ``lr32_seq_abort_start_lr``, ``sr32_inservice_abort_sr`` and 1 more
    * - ``c_commit_abort_ungranted``

@@ -324,18 +324,18 @@ task automatic dsp_reset_then_access(input int cycles, input bit write_access,
   @(posedge pclk);
   edge_time = $realtime;
   release_edge = dsp_edge_time;
-  while (release_edge <= edge_time + APB_PERIOD) release_edge += DSP_PERIOD;
+  while (release_edge <= edge_time + apb_period) release_edge += dsp_period;
   fork
     begin
       if (write_access) apb.write(addr, data, 4'hf, slverr);
       else apb.read(addr, rdata, slverr);
     end
     begin
-      #(release_edge - DSP_PERIOD + REQUEST_SKEW - $realtime);
+      #(release_edge - dsp_period + REQUEST_SKEW - $realtime);
       rst_dsp_n = 1'b1;
     end
   join
-  if (!(access_times[$] > release_edge && access_times[$] - APB_PERIOD < release_edge))
+  if (!(access_times[$] > release_edge && access_times[$] - apb_period < release_edge))
     bench_error(
         $sformatf(
         "access phase at %0t is not the first pclk edge after %0t", access_times[$], release_edge));

@@ -7,8 +7,6 @@ module stg_ctl_tb;
 
   localparam variant_e VARIANT = SHORT_REACH ? VARIANT_SR : VARIANT_LR;
   localparam int unsigned LANES = 32;
-  localparam int unsigned DSP_HALF = 1506;  // ps
-  localparam int unsigned APB_HALF = 2500;  // ps
   localparam int unsigned REQUEST_SKEW = 300;  // test requests after a DSP edge
   localparam int unsigned DRIVE_SKEW = 600;  // bench drive after a DSP edge
 
@@ -18,21 +16,30 @@ module stg_ctl_tb;
   logic pclk_run;
   bit clocks_held;  // the test drives both clocks
 
+  // Periods rounded down to even picoseconds. The pclk phase delays its first edge, so that
+  // equal periods need not give coincident edges. A stopped pclk stays low and restarts with
+  // a rising edge.
   initial begin
+    int unsigned period;
+    int unsigned phase;
+    if ($value$plusargs("DSP_PERIOD_PS=%d", period)) dsp_period = realtime'(period / 2 * 2);
+    if ($value$plusargs("PCLK_PERIOD_PS=%d", period)) apb_period = realtime'(period / 2 * 2);
+    if (!$value$plusargs("PCLK_PHASE_PS=%d", phase)) phase = 0;
     clk_dsp = 1'b0;
-    forever begin
-      #(DSP_HALF);
-      if (!clocks_held) clk_dsp = ~clk_dsp;
-    end
-  end
-
-  // A stopped pclk stays low and restarts with a rising edge
-  initial begin
     pclk = 1'b0;
-    forever begin
-      #(APB_HALF);
-      if (!clocks_held && (pclk_run || pclk)) pclk = ~pclk;
-    end
+    fork
+      forever begin
+        #(dsp_period / 2);
+        if (!clocks_held) clk_dsp = ~clk_dsp;
+      end
+      begin
+        #(phase);
+        forever begin
+          #(apb_period / 2);
+          if (!clocks_held && (pclk_run || pclk)) pclk = ~pclk;
+        end
+      end
+    join_none
   end
 
   // INTERFACES AND UNITS

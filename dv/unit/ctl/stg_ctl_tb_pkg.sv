@@ -5,8 +5,9 @@ package stg_ctl_tb_pkg;
   export stg_reg_words_pkg::*;
 
   // TIMING
-  localparam realtime DSP_PERIOD = 3012.0;  // ps
-  localparam realtime APB_PERIOD = 5000.0;  // ps
+  // Clock periods in ps, set at time 0 from +DSP_PERIOD_PS and +PCLK_PERIOD_PS
+  realtime dsp_period = 3012.0;
+  realtime apb_period = 5000.0;
 
   // Request seen by the DSP side to flip, upper bound in DSP cycles with a granted sequencer
   localparam int unsigned COPY_LATENCY_MAX = 16;
@@ -285,7 +286,7 @@ package stg_ctl_tb_pkg;
     endfunction
 
     function bit done_legal(realtime now);
-      return flipped && (now >= flip_time + DRAIN_CYCLES * DSP_PERIOD);
+      return flipped && (now >= flip_time + DRAIN_CYCLES * dsp_period);
     endfunction
   endclass
 
@@ -495,7 +496,7 @@ package stg_ctl_tb_pkg;
         if (!commits[index].flipped && !commits[index].ended && !commits[index].cancelled &&
             commits[index].source == SRC_SW) begin
           commits[index].cancelled = 1;
-          commits[index].cancel_deadline = $realtime + CANCEL_GRACE * DSP_PERIOD;
+          commits[index].cancel_deadline = $realtime + CANCEL_GRACE * dsp_period;
         end
       end
       apb_reset_dsp = dsp_edges;
@@ -527,7 +528,7 @@ package stg_ctl_tb_pkg;
           commits[index].abort_allowed = 1;
           if (!commits[index].cancelled) begin
             commits[index].cancelled = 1;
-            commits[index].cancel_deadline = $realtime + DSP_PERIOD;
+            commits[index].cancel_deadline = $realtime + dsp_period;
           end
         end
       end
@@ -724,7 +725,7 @@ package stg_ctl_tb_pkg;
           error($sformatf(
                 "commit %0d reported DONE %0.1f DSP cycles after its flip",
                 inflight.id,
-                ($realtime - inflight.flip_time) / DSP_PERIOD
+                ($realtime - inflight.flip_time) / dsp_period
                 ));
         if (has_bank_group(inflight.mask)) begin
           active_valid = 1;

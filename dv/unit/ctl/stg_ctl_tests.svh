@@ -207,15 +207,15 @@ task automatic test_drain();
     end
     if (!last_commit.flipped) bench_error("commit not flipped at the end of busy");
     else begin
-      if (commit_ack_rise < last_commit.flip_time + (DRAIN_CYCLES - 0.5) * DSP_PERIOD)
+      if (commit_ack_rise < last_commit.flip_time + (DRAIN_CYCLES - 0.5) * dsp_period)
         bench_error($sformatf(
                     "acknowledge %0.1f DSP cycles after the flip",
-                    (commit_ack_rise - last_commit.flip_time) / DSP_PERIOD
+                    (commit_ack_rise - last_commit.flip_time) / dsp_period
                     ));
-      if (busy_low > last_commit.flip_time + (DRAIN_CYCLES + 12) * DSP_PERIOD + 12 * APB_PERIOD)
+      if (busy_low > last_commit.flip_time + (DRAIN_CYCLES + 12) * dsp_period + 12 * apb_period)
         bench_error($sformatf(
                     "busy low %0.1f DSP cycles after the flip",
-                    (busy_low - last_commit.flip_time) / DSP_PERIOD
+                    (busy_low - last_commit.flip_time) / dsp_period
                     ));
     end
     if (model.result != RESULT_DONE) bench_error("drain commit not DONE");
@@ -301,12 +301,12 @@ task automatic test_apb_reset_copy();
     apb.presetn <= 1'b0;
     repeat (1 + round / 6) @(posedge pclk);
     apb.presetn <= 1'b1;
-    reset_end = $realtime + APB_PERIOD;
+    reset_end = $realtime + apb_period;
     dsp_wait(600);
     if (record.flipped)
       bench_error($sformatf("commit flipped after an APB reset (round %0d)", round));
     if (record.copy_cycle >= 0 && record.copy_time >= reset_start &&
-        record.copy_time <= reset_end + DSP_PERIOD)
+        record.copy_time <= reset_end + dsp_period)
       overlaps++;
     wait_ready(5.0);
   end
@@ -321,6 +321,12 @@ task automatic test_dsp_reset(bit mid_commit);
   logic slverr;
   bit bank_select;
   stg_ctl_commit record;
+  int hold;
+
+  // The configuration side knows of a DSP reset only SYNC_STAGES + 1 pclk edges after it, so
+  // the reset is held at least that long before the access.
+  hold = 10;
+  while (hold * dsp_period < (SYNC_STAGES + 2) * apb_period) hold++;
   for (int round = 0; round < 6; round++) begin
     bank_select = free_bank();
     fill_bank(bank_select);
@@ -336,12 +342,12 @@ task automatic test_dsp_reset(bit mid_commit);
     end
     case (round / 2)
       0: begin
-        dsp_reset_then_access(10, 1'b1, REG_COMMIT, 32'h1 | (32'(!bank_select) << 8), data, slverr);
+        dsp_reset_then_access(hold, 1'b1, REG_COMMIT, 32'h1 | (32'(!bank_select) << 8), data, slverr);
         if (slverr !== 1'b1) bench_error("COMMIT accepted in the first cycle after a DSP reset");
       end
       1: begin
         // A commit in flight stays busy until the DSP side refuses it
-        dsp_reset_then_access(10, 1'b0, REG_COMMIT_STATUS, '0, data, slverr);
+        dsp_reset_then_access(hold, 1'b0, REG_COMMIT_STATUS, '0, data, slverr);
         if (mid_commit) begin
           if (data[0] !== 1'b1 || data[3] !== 1'b0 || data[5] !== 1'b0)
             bench_error($sformatf(
@@ -354,7 +360,7 @@ task automatic test_dsp_reset(bit mid_commit);
       end
       default: begin
         // The committed bank stays locked until the commit in flight is answered
-        dsp_reset_then_access(10, 1'b1, bank_addr(bank_select, 0), 32'h0000_0155, data, slverr);
+        dsp_reset_then_access(hold, 1'b1, bank_addr(bank_select, 0), 32'h0000_0155, data, slverr);
         if (mid_commit) begin
           if (slverr !== 1'b1)
             bench_error("write to the bank of a commit in flight accepted after a DSP reset");
@@ -423,7 +429,7 @@ task automatic test_apb_reset(bit mid_commit);
     if (mid_commit && round % 2) begin
       // The flag is acknowledged only after the drain of the flipped commit
       if (apb_seen_rise == seen_before) bench_error("apb_rst_seen never rose");
-      else if (apb_seen_rise < record.flip_time + DRAIN_CYCLES * DSP_PERIOD)
+      else if (apb_seen_rise < record.flip_time + DRAIN_CYCLES * dsp_period)
         bench_error("APB reset acknowledged before the drain ended");
     end
     dsp_wait(600);
