@@ -1126,7 +1126,10 @@ task automatic test_apb_reset_twice_start();
   logic first_before[LATE_SYNCS];
   logic [ADDR_W-1:0] addr;
   word_t data;
+  logic [ADDR_W-1:0] next_addr;
+  word_t next_data;
   bit write_due;
+  bit pclk_edge;
   bit accepted;
   bit start_written;
   longint reset_dsp_edge;
@@ -1144,11 +1147,29 @@ task automatic test_apb_reset_twice_start();
   reset_dsp_edge = 0;
   write_due = 0;
   for (int step = 0; step < int'(REPLAY_STEPS); step++) begin
-    // Edges of the step
+    // Edges of the step. The write for the next pclk edge goes through the clocking block
+    // of the APB interface, so that the BFM finds the bus as it left it.
     late = (step == 0) ? '0 : replay_late(step);
     for (int sync = 0; sync < LATE_SYNCS; sync++) first_before[sync] = first_stage(late_sync_e'(sync));
-    accepted = write_due && apb.presetn === 1'b1 && apb.pslverr === 1'b0 &&
-        REPLAY_PCLK[step] == "1";
+    pclk_edge = (step > 0) && REPLAY_PCLK[step] == "1" && REPLAY_PCLK[step-1] == "0";
+    accepted = pclk_edge && write_due && apb.presetn === 1'b1 && apb.pslverr === 1'b0;
+    if (pclk_edge) begin
+      addr = next_addr;
+      data = next_data;
+      write_due = 0;
+      for (int next = step + 1; next < int'(REPLAY_STEPS); next++) begin
+        if (REPLAY_PCLK[next] == "1" && REPLAY_PCLK[next-1] == "0") begin
+          write_due = replay_write(next, next_addr, next_data);
+          break;
+        end
+      end
+      apb.cb.psel <= write_due;
+      apb.cb.penable <= write_due;
+      apb.cb.pwrite <= write_due;
+      apb.cb.paddr <= write_due ? next_addr : '0;
+      apb.cb.pwdata <= write_due ? next_data : '0;
+      apb.cb.pstrb <= write_due ? 4'hf : 4'h0;
+    end
     pclk = (REPLAY_PCLK[step] == "1");
     clk_dsp = (REPLAY_CLK_DSP[step] == "1");
     #(REPLAY_STEP / 10);
@@ -1179,13 +1200,6 @@ task automatic test_apb_reset_twice_start();
     #(REPLAY_STEP / 10);
     apb.presetn = (REPLAY_PRESETN[step] == "1");
     rst_dsp_n = (REPLAY_RST_DSP_N[step] == "1");
-    write_due = (step + 1 < int'(REPLAY_STEPS)) && replay_write(step + 1, addr, data);
-    apb.psel = write_due;
-    apb.penable = write_due;
-    apb.pwrite = write_due;
-    apb.paddr = write_due ? addr : '0;
-    apb.pwdata = write_due ? data : '0;
-    apb.pstrb = write_due ? 4'hf : 4'h0;
     #(REPLAY_STEP - 2 * (REPLAY_STEP / 10));
   end
 
@@ -1369,6 +1383,10 @@ task automatic test_port_dsp_reset(int port);
     length = (round < 6) ? 1 : 40;
     bin++;
     taken = port_taken(port);
+
+    // Each further DSP cycle moves the DSP edge of the reset against the pclk edges, at the
+    // nominal clocks by 3012 ps modulo 5000 ps
+    dsp_wait(round % 5);
     fork
       begin
         dsp_wait(1);
