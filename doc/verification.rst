@@ -494,10 +494,13 @@ Design review
      - ``make regs-cdc-cost``
      - 
    * - HS-17
-     - ``regs_cdc_answers_bmc`` (fails), ``ctl_*_apb_reset_twice_start`` (fails on the
-       single raise: the START written after the second APB reset is read as not served in
-       CMD_STATUS and never pulsed, and the bench first reports "request 1 rose while not
-       ready or acknowledged")
+     - ``ctl_*_apb_reset_twice_start``, ``regs_cdc_answers_bmc`` (bounded, depth 40),
+       ``regs_cdc_fresh``; ``regs_cdc_answers`` undecided. On the single raise the replay
+       failed: the START written after the second APB reset was read as not served in
+       CMD_STATUS and never pulsed, and the bench first reported "request 1 rose while not
+       ready or acknowledged". On the two raises the configuration side is not ready at the
+       replayed write of the forgotten START, which returns PSLVERR, so the test then checks
+       only that the START written once ready is served once
      - 
    * - TG-1
      - ``*160_inservice_commits_*``, ``cdr_*160_track_gear`` (phase error of the second gear

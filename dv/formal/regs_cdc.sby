@@ -12,8 +12,8 @@ safety: mode prove
 fresh: mode prove
 answers: mode prove
 answers: timeout 180
-# answers_bmc is no proof. It is the bounded run that reaches the stale acknowledge of HS-17
-# (design review, Findings of the regs_cdc proofs) in 37 steps.
+# answers_bmc is no proof. It is the bounded run that reached the stale acknowledge of HS-17
+# (design review, Findings of the regs_cdc proofs) in 37 steps on the single raise.
 answers_bmc: mode bmc
 answers_bmc: depth 40
 progress: mode prove

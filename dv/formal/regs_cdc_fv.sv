@@ -25,7 +25,7 @@ module regs_cdc_fv (
 
   // Fairness of the progress task: each clock rises at least once in every R global steps
   localparam R = 3;
-  localparam READY_BOUND = (40 + 11) * R;  // flipped commit draining across an APB reset
+  localparam READY_BOUND = (48 + 19) * R;  // flipped commit draining across an APB reset
   localparam CMD_BOUND = (6 + 5) * R;  // command written to its answer taken
 
   wire [PORTS-1:0] req;
