@@ -79,6 +79,14 @@ served histogram count of the requested bin, and at most one command pulse or RA
 request. The busy bits are checked only against the commands in flight. A request that an
 APB reset lowered is not followed further.
 
+``stg_ctl_fresh_chk`` carries own flag answered and quiet at the APB seen of the
+``regs_cdc_fresh`` proof into the control benches (``a_apb_own_flag``, ``a_dsp_own_flag``,
+``a_apb_seen_quiet``). It tags every flag sample with the reset count of the flag's side
+and follows the tag through both synchronizer stages and the seen register, keeping the old
+tag where a first stage did not take the last sample. On the single raise the replay of
+``ctl_*_apb_reset_twice_start`` fails ``a_dsp_own_flag`` twice and ``a_apb_own_flag`` once,
+at the DONE edges the design review gives for HS-17 and HS-19.
+
 Targets
 -------
 

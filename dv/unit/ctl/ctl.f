@@ -22,4 +22,5 @@ dv/tb/stg_apb_if.sv
 dv/tb/stg_reg_words_pkg.sv
 dv/unit/ctl/stg_ctl_tb_pkg.sv
 dv/unit/ctl/stg_ctl_cdc_chk.sv
+dv/unit/ctl/stg_ctl_fresh_chk.sv
 dv/unit/ctl/stg_ctl_tb.sv

@@ -108,6 +108,37 @@ module stg_ctl_tb;
       .cdc        (cdc)
   );
 
+  // Every request synchronizer stage and acknowledge of the DSP side
+  logic [CMDS-1:0] cmd_stages;
+  logic [DSP_EVENTS-1:0] clear_stages;
+  logic receive_busy;
+
+  for (genvar index = 0; index < CMDS; index++) begin : g_cmd_stages
+    assign cmd_stages[index] = |u_ctrl.u_cmd.g_cmd[index].u_cmd.u_req_sync.stage_q;
+  end
+
+  for (genvar index = 0; index < DSP_EVENTS; index++) begin : g_clear_stages
+    assign clear_stages[index] = |u_ctrl.u_cmd.g_event[index].u_event.u_clear.u_req_sync.stage_q;
+  end
+
+  assign receive_busy = (cmd_stages != '0) || (clear_stages != '0) ||
+      (|u_ctrl.u_commit.u_req_sync.stage_q) || (|u_ctrl.u_cmd.u_hist.u_req_sync.stage_q) ||
+      cdc.commit_ack || cdc.hist_ack || (cdc.cmd_ack != '0) || (cdc.clear_ack != '0);
+
+  stg_ctl_fresh_chk u_fresh_chk (
+      .pclk          (pclk),
+      .presetn       (apb.presetn),
+      .clk_dsp       (clk_dsp),
+      .rst_dsp_n     (rst_dsp_n),
+      .apb_done      (u_regs.apb_done),
+      .apb_flag_first(u_ctrl.u_apb_rst_flag_sync.stage_q[0]),
+      .apb_seen_first(u_regs.u_apb_rst_seen_sync.stage_q[0]),
+      .dsp_flag_first(u_regs.u_dsp_rst_flag_sync.stage_q[0]),
+      .dsp_seen_first(u_ctrl.u_dsp_rst_seen_sync.stage_q[0]),
+      .receive_busy  (receive_busy),
+      .cdc           (cdc)
+  );
+
   stg_ctl_model model;
   string test_name;
   bit trace;
