@@ -334,6 +334,13 @@ Features
        ``ctl_lr_apb_reset_dsp_handshake``, each with the suffix ``_pclk_equal`` and
        ``_pclk_div16``
      - ``stg_ctl_cdc_chk``; ``c_commit_cancel_apb_reset`` is not hit at the equal end
+   * - two APB resets a synchronizer delay or more apart, then a commit once
+       COMMIT_STATUS.ready reads 1. The ready bit may fall once more after its first rise,
+       and ``commit_start`` then retries the refused COMMIT once ready reads 1 again
+     - ``ctl_*_apb_reset_twice_commit``, ``ctl_lr_apb_reset_twice_commit_pclk_equal``
+     - ``stg_ctl_cdc_chk``, ``stg_ctl_fresh_chk``. The test prints how often ready fell
+       again: never at the nominal clocks, twice with ``pclk`` at the frequency of
+       ``clk_dsp``
    * - two APB resets close together, a START forgotten in the second and START written
        again once ready: the clocks, resets and writes of the ``regs_cdc_answers_bmc``
        counterexample step by step, with the first synchronizer stages that the trace

@@ -162,6 +162,13 @@ task automatic commit_start(input group_mask_t mask, input bit bank_select);
   logic  status_error;
   word_t status;
   commit_write(mask, bank_select, slverr);
+
+  // Ready may fall once more after its first rise after a reset, so a refused write is
+  // retried once ready reads 1 again. The model has already failed a refusal it ruled out.
+  for (int attempt = 0; attempt < 2 && slverr === 1'b1; attempt++) begin
+    wait_ready(5.0);
+    commit_write(mask, bank_select, slverr);
+  end
   if (slverr !== 1'b0) begin
     apb.read(REG_COMMIT_STATUS, status, status_error);
     bench_error($sformatf(

@@ -358,6 +358,19 @@ module stg_ctl_tb;
     if (model != null) model.port_pclk({cdc.hist_req, cdc.cmd_req});
   end
 
+  // Falls of the ready bit after its rise with no reset of either side in between
+  int ready_refalls;
+  bit ready_risen;
+
+  always @(posedge pclk) begin
+    if (apb.presetn !== 1'b1 || rst_dsp_n !== 1'b1) ready_risen <= 1'b0;
+    else if (u_regs.ready === 1'b1) ready_risen <= 1'b1;
+    else if (ready_risen) begin
+      ready_refalls <= ready_refalls + 1;
+      ready_risen   <= 1'b0;
+    end
+  end
+
   logic prev_irq;
   always @(negedge pclk) begin
     if (prev_irq === 1'b0 && irq === 1'b1) irq_rise_pclk.push_back(pclk_edges);

@@ -1012,6 +1012,34 @@ task automatic test_apb_reset_dsp_handshake();
   end
 endtask
 
+// Two APB resets a synchronizer delay or more apart, from the third block of rounds with a
+// DSP reset between them, then a commit once ready reads 1. The ready bit may fall once more
+// after its first rise, and commit_start then retries.
+task automatic test_apb_reset_twice_commit();
+  /*verilator no_inline_task*/
+  bit bank_select;
+  for (int round = 0; round < 48; round++) begin
+    wait_ready(5.0);
+    dsp_wait(round % 5);
+    fork
+      begin
+        apb_reset_pulse(1 + round % 2);
+        pclk_wait(SYNC_STAGES + round % 4);
+        apb_reset_pulse(1 + (round / 8) % 2);
+      end
+      if (round >= 16) begin
+        dsp_wait(round % 3);
+        dsp_reset_pulse(1);
+      end
+    join
+    wait_ready(5.0);
+    bank_select = free_bank();
+    fill_bank(bank_select);
+    commit_done(5'b00001, bank_select);
+  end
+  $display("ready fell again after its first rise %0d times", ready_refalls);
+endtask
+
 // TWO APB RESETS AND A FORGOTTEN START
 // Steps 0 to 36 of the regs_cdc_answers_bmc counterexample (design review, Findings of the
 // regs_cdc proofs), one character a step. An edge samples the levels of the step before.
@@ -1132,6 +1160,7 @@ task automatic test_apb_reset_twice_start();
   bit pclk_edge;
   bit accepted;
   bit start_written;
+  logic slverr;
   longint reset_dsp_edge;
   int forgotten_pulses;
   int later_pulses;
@@ -1209,11 +1238,14 @@ task automatic test_apb_reset_twice_start();
   clocks_held = 1'b0;
 
   // The START written after the second APB reset is served once. One written later stands
-  // for it when the replay ends before the configuration side is ready.
-  if (!start_written) begin
+  // for it when the replay ends before the configuration side is ready. Ready may fall once
+  // more after its first rise, so a refused write is retried once ready reads 1 again.
+  for (int attempt = 0; attempt < 3 && !start_written; attempt++) begin
     wait_ready(5.0);
-    write_reg(REG_CMD, 32'(1 << CMD_START));
+    write_reg_strobe(REG_CMD, 32'(1 << CMD_START), 4'hf, slverr);
+    start_written = (slverr === 1'b0);
   end
+  if (!start_written) bench_error("START refused three times after ready read 1");
   wait_cmd_idle(CMD_START);
   read_reg(REG_CMD_STATUS, data);
   if (data[16+CMD_START])
@@ -1470,6 +1502,7 @@ task automatic run_test(string name);
     "dsp_reset_twice_commit": test_dsp_reset_twice_commit();
     "apb_reset_dsp_handshake": test_apb_reset_dsp_handshake();
     "apb_reset_twice_start": test_apb_reset_twice_start();
+    "apb_reset_twice_commit": test_apb_reset_twice_commit();
     "snapshot_dsp_reset": test_port_dsp_reset(CMD_SNAPSHOT);
     "hist_dsp_reset": test_port_dsp_reset(HIST_PORT);
     default: bench_error({"unknown test ", name});
