@@ -221,9 +221,9 @@ proofs, gives the kind, depth and status of each.
      - ``a_req_rise_ready``, ``a_ack_rise_ready``, ``a_ack_once``, ``a_clear_once``
    * - in-reset flag and request handshakes of the register file and the commit controller
        under any resets, on a synchronizer that may resolve a bit one edge late
-     - ``regs_cdc_safety``, ``regs_cdc_fresh``, ``regs_cdc_answers``,
-       ``regs_cdc_answers_bmc``, ``regs_cdc_progress``, ``regs_cdc_cover``,
-       ``regs_cdc_cover_long``
+     - ``regs_cdc_safety``, ``regs_cdc_forgotten``, ``regs_cdc_fresh``,
+       ``regs_cdc_answers``, ``regs_cdc_answers_bmc``, ``regs_cdc_progress``,
+       ``regs_cdc_cover``, ``regs_cdc_cover_long``
      - every reset seen, no loss, no duplicate taken, none served in reset, own flag
        answered and quiet at the APB seen (proved); no stale acknowledge, served and
        not-served answers, answer data, no duplicate served, active bank and progress

@@ -6,9 +6,9 @@
 # The ffe, slicer and mlse tasks are k-induction proofs. The mlse_data induction checks the
 # step of 14 frames only (see README.rst, Formal proofs). The regs_cdc_answers_bmc task is a
 # bounded run to depth 40, not a proof. It failed at step 36 on the single raise of the flags.
-FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:fresh regs_cdc:answers \
-	regs_cdc:answers_bmc regs_cdc:progress regs_cdc:cover regs_cdc:cover_long cdr_loop decode:lr \
-	decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse:control mlse:data
+FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:forgotten regs_cdc:fresh \
+	regs_cdc:answers regs_cdc:answers_bmc regs_cdc:progress regs_cdc:cover regs_cdc:cover_long \
+	cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse:control mlse:data
 
 formal_name = $(subst :,_,$(1))
 formal_file = dv/formal/$(word 1,$(subst :, ,$(1))).sby

@@ -1,5 +1,6 @@
 [tasks]
 safety
+forgotten
 fresh
 answers
 answers_bmc
@@ -8,7 +9,10 @@ cover
 cover_long
 
 [options]
+# The safety properties run as two tasks, because abc pdr decided them apart in about 20 s
+# each and together not within 20 minutes on a loaded machine.
 safety: mode prove
+forgotten: mode prove
 fresh: mode prove
 answers: mode prove
 answers: timeout 180
@@ -26,6 +30,7 @@ multiclock on
 
 [engines]
 safety: abc pdr
+forgotten: abc pdr
 fresh: abc pdr
 answers: abc pdr
 answers_bmc: abc bmc3
@@ -36,6 +41,7 @@ cover_long: smtbmc yices
 [script]
 read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv stg_sync_2ff_fv.sv stg_hs_send.sv stg_hs_recv.sv stg_event_cdc_src.sv stg_event_cdc_dst.sv stg_apb_bank.sv stg_apb_shadow.sv stg_apb_regs.sv stg_dsp_cmd.sv stg_commit_ctrl.sv stg_regs_cdc_flat.sv --top stg_regs_cdc_flat
 safety: read_verilog -formal -sv -DSAFETY regs_cdc_fv.sv
+forgotten: read_verilog -formal -sv -DFORGOTTEN regs_cdc_fv.sv
 fresh: read_verilog -formal -sv -DFRESH regs_cdc_fv.sv
 answers: read_verilog -formal -sv -DANSWERS regs_cdc_fv.sv
 answers_bmc: read_verilog -formal -sv -DANSWERS regs_cdc_fv.sv
