@@ -222,10 +222,11 @@ proofs, gives the kind, depth and status of each.
    * - in-reset flag and request handshakes of the register file and the commit controller
        under any resets, on a synchronizer that may resolve a bit one edge late
      - ``regs_cdc_safety``, ``regs_cdc_forgotten``, ``regs_cdc_fresh``,
-       ``regs_cdc_answers``, ``regs_cdc_answers_bmc``, ``regs_cdc_progress``,
-       ``regs_cdc_cover``, ``regs_cdc_cover_long``
+       ``regs_cdc_stale_*`` (one task a port), ``regs_cdc_answers``,
+       ``regs_cdc_answers_bmc``, ``regs_cdc_progress``, ``regs_cdc_cover``,
+       ``regs_cdc_cover_long``
      - every reset seen, no loss, no duplicate taken, none served in reset, own flag
-       answered and quiet at the APB seen (proved); no stale acknowledge, served and
+       answered, quiet at the APB seen and no stale acknowledge (proved); served and
        not-served answers, answer data, no duplicate served, active bank and progress
        (undecided, the answer properties bounded to depth 40 without a failure); every
        cover point reached
@@ -339,8 +340,8 @@ Features
        and ``commit_start`` then retries the refused COMMIT once ready reads 1 again
      - ``ctl_*_apb_reset_twice_commit``, ``ctl_lr_apb_reset_twice_commit_pclk_equal``
      - ``stg_ctl_cdc_chk``, ``stg_ctl_fresh_chk``. The test prints how often ready fell
-       again: never at the nominal clocks, twice with ``pclk`` at the frequency of
-       ``clk_dsp``
+       again: never at the nominal clocks and twice with ``pclk`` at the frequency of
+       ``clk_dsp`` (seed 1)
    * - two APB resets close together, a START forgotten in the second and START written
        again once ready: the clocks, resets and writes of the ``regs_cdc_answers_bmc``
        counterexample step by step, with the first synchronizer stages that the trace
@@ -511,8 +512,9 @@ Design review
      - ``make regs-cdc-cost``
      - 
    * - HS-17
-     - ``ctl_*_apb_reset_twice_start``, ``regs_cdc_answers_bmc`` (bounded, depth 40),
-       ``regs_cdc_fresh``; ``regs_cdc_answers`` undecided. On the single raise the replay
+     - ``ctl_*_apb_reset_twice_start``, ``regs_cdc_stale_*``, ``regs_cdc_fresh``,
+       ``regs_cdc_answers_bmc`` (bounded, depth 40); the served answer of
+       ``regs_cdc_answers`` is undecided. On the single raise the replay
        failed: the START written after the second APB reset was read as not served in
        CMD_STATUS and never pulsed, and the bench first reported "request 1 rose while not
        ready or acknowledged". On the two raises the configuration side is not ready at the

@@ -7,6 +7,7 @@
 # step of 14 frames only (see README.rst, Formal proofs). The regs_cdc_answers_bmc task is a
 # bounded run to depth 40, not a proof. It failed at step 36 on the single raise of the flags.
 FORMAL_PROOFS := commit seq:lr seq:sr cdc regs_cdc:safety regs_cdc:forgotten regs_cdc:fresh \
+	regs_cdc:stale_start regs_cdc:stale_snapshot regs_cdc:stale_hist regs_cdc:stale_commit \
 	regs_cdc:answers regs_cdc:answers_bmc regs_cdc:progress regs_cdc:cover regs_cdc:cover_long \
 	cdr_loop decode:lr decode:sr ffe:lr16 ffe:lr32 ffe:sr16 slicer mlse:control mlse:data
 

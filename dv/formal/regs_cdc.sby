@@ -2,6 +2,10 @@
 safety
 forgotten
 fresh
+stale_start
+stale_snapshot
+stale_hist
+stale_commit
 answers
 answers_bmc
 progress
@@ -14,6 +18,17 @@ cover_long
 safety: mode prove
 forgotten: mode prove
 fresh: mode prove
+# No stale acknowledge runs apart from the other answer properties and one task a port,
+# because abc pdr decided the START port alone in about a minute, all four ports together
+# once in 5 minutes and once not in 10, and the whole set of answers not in 20.
+stale_start: mode prove
+stale_snapshot: mode prove
+stale_hist: mode prove
+stale_commit: mode prove
+stale_start: timeout 300
+stale_snapshot: timeout 300
+stale_hist: timeout 300
+stale_commit: timeout 300
 answers: mode prove
 answers: timeout 180
 # answers_bmc is no proof. It is the bounded run that reached the stale acknowledge of HS-17
@@ -32,6 +47,10 @@ multiclock on
 safety: abc pdr
 forgotten: abc pdr
 fresh: abc pdr
+stale_start: abc pdr
+stale_snapshot: abc pdr
+stale_hist: abc pdr
+stale_commit: abc pdr
 answers: abc pdr
 answers_bmc: abc bmc3
 progress: abc pdr
@@ -43,8 +62,12 @@ read_slang stg_pkg.sv stg_cdc_if.sv stg_set_if.sv stg_seq_if.sv stg_upd_if.sv st
 safety: read_verilog -formal -sv -DSAFETY regs_cdc_fv.sv
 forgotten: read_verilog -formal -sv -DFORGOTTEN regs_cdc_fv.sv
 fresh: read_verilog -formal -sv -DFRESH regs_cdc_fv.sv
+stale_start: read_verilog -formal -sv -DSTALE_ACK=0 regs_cdc_fv.sv
+stale_snapshot: read_verilog -formal -sv -DSTALE_ACK=1 regs_cdc_fv.sv
+stale_hist: read_verilog -formal -sv -DSTALE_ACK=2 regs_cdc_fv.sv
+stale_commit: read_verilog -formal -sv -DSTALE_ACK=3 regs_cdc_fv.sv
 answers: read_verilog -formal -sv -DANSWERS regs_cdc_fv.sv
-answers_bmc: read_verilog -formal -sv -DANSWERS regs_cdc_fv.sv
+answers_bmc: read_verilog -formal -sv -DANSWERS -DSTALE_ACK=4 regs_cdc_fv.sv
 progress: read_verilog -formal -sv -DPROGRESS regs_cdc_fv.sv
 cover: read_verilog -formal -sv -DCOVER regs_cdc_fv.sv
 cover_long: read_verilog -formal -sv -DCOVER_LONG regs_cdc_fv.sv

@@ -425,12 +425,19 @@ module regs_cdc_fv (
         end
       end
 
+`ifdef STALE_ACK
+      // STALE_ACK names the port, or every port when it is PORTS
+      always @(*) begin
+        if (live && (port == `STALE_ACK || `STALE_ACK == PORTS)) begin
+          // No stale acknowledge: both samples taken were raised for the request held
+          assert (!take || (take_id == id_q && tag_held_q[TAG_W-1:3] == id_q));
+        end
+      end
+`endif
+
 `ifdef ANSWERS
       always @(*) begin
         if (live) begin
-          // No stale acknowledge: both samples taken were raised for the request held
-          assert (!take || (take_id == id_q && tag_held_q[TAG_W-1:3] == id_q));
-
           // Served and not-served answers, and the data taken with them
           assert (!take || take_served_g[port] == take_tag_served);
           assert (!(take && take_served_g[port]) || served_mark_q[id_q]);
