@@ -493,7 +493,8 @@ Design review
      - ``c_refuse``
    * - HS-2, HS-5, HS-16
      - ``ctl_*_dsp_reset_twice_start``, ``ctl_*_apb_reset_dsp_handshake``,
-       ``regs_cdc_answers`` (undecided), ``regs_cdc_answers_bmc`` (fails on HS-17)
+       ``regs_cdc_stale_*``, ``regs_cdc_answers`` (undecided), ``regs_cdc_answers_bmc``
+       (bounded, depth 40)
      - ``c_apb_ready_first``
    * - HS-6, HS-11
      - ``regs_cdc_safety``
