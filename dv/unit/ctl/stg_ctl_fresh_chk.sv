@@ -23,12 +23,12 @@ module stg_ctl_fresh_chk
 
   logic apb_live;
   logic dsp_live;
-  int apb_resets;
-  int dsp_resets;
+  int   apb_resets;
+  int   dsp_resets;
 
   initial begin
-    apb_live = 1'b0;
-    dsp_live = 1'b0;
+    apb_live   = 1'b0;
+    dsp_live   = 1'b0;
     apb_resets = 0;
     dsp_resets = 0;
   end
@@ -51,22 +51,22 @@ module stg_ctl_fresh_chk
   // APB flag into apb_rst_seen, and dsp_rst_seen into the DSP flag state
   logic dsp_rst_last;  // rst_dsp_n at the last DSP edge
   logic flag_sample;
-  int flag_sample_tag;
-  int flag_first_tag;
-  int flag_second_tag;
+  int   flag_sample_tag;
+  int   flag_first_tag;
+  int   flag_second_tag;
   logic apb_seen_last;
-  int apb_seen_tag;
-  int apb_seen_rise_tag;  // tag apb_rst_seen takes if it rose on the last edge
+  int   apb_seen_tag;
+  int   apb_seen_rise_tag;  // tag apb_rst_seen takes if it rose on the last edge
   logic answer_sample;
-  int answer_sample_tag;
-  int answer_first_tag;
-  int answer_second_tag;
+  int   answer_sample_tag;
+  int   answer_first_tag;
+  int   answer_second_tag;
   logic dsp_ready_last;
   logic dsp_done_entered;  // on the edge before the last
   logic dsp_done_fresh;
   logic seen_rose_fresh;
   logic requested_since_apb_reset;
-  int dsp_seen_tag_now;
+  int   dsp_seen_tag_now;
 
   always @(posedge clk_dsp) begin
     int first;
@@ -88,10 +88,10 @@ module stg_ctl_fresh_chk
       answer_first = STALE;
       answer_second = STALE;
     end else begin
-      first = (apb_flag_first === flag_sample) ? flag_sample_tag : flag_first_tag;
+      first  = (apb_flag_first === flag_sample) ? flag_sample_tag : flag_first_tag;
       second = flag_first_tag;
       if (cdc.apb_rst_seen === 1'b1 && apb_seen_last !== 1'b1) seen = flag_second_tag;
-      answer_first = (dsp_seen_first === answer_sample) ? answer_sample_tag : answer_first_tag;
+      answer_first  = (dsp_seen_first === answer_sample) ? answer_sample_tag : answer_first_tag;
       answer_second = answer_first_tag;
     end
     dsp_done_entered <= dsp_rst_last === 1'b1 && cdc.dsp_ready === 1'b1 && dsp_ready_last !== 1'b1;
@@ -120,20 +120,20 @@ module stg_ctl_fresh_chk
   // DSP flag into dsp_rst_seen, and apb_rst_seen into the APB flag state
   logic apb_rst_last;
   logic dsp_flag_sample;
-  int dsp_flag_sample_tag;
-  int dsp_flag_first_tag;
-  int dsp_flag_second_tag;
+  int   dsp_flag_sample_tag;
+  int   dsp_flag_first_tag;
+  int   dsp_flag_second_tag;
   logic dsp_seen_last;
-  int dsp_seen_tag;
-  int dsp_seen_rise_tag;
+  int   dsp_seen_tag;
+  int   dsp_seen_rise_tag;
   logic apb_answer_sample;
-  int apb_answer_sample_tag;
-  int apb_answer_first_tag;
-  int apb_answer_second_tag;
+  int   apb_answer_sample_tag;
+  int   apb_answer_first_tag;
+  int   apb_answer_second_tag;
   logic apb_done_last;
   logic apb_done_entered;
   logic apb_done_fresh;
-  int apb_seen_tag_now;
+  int   apb_seen_tag_now;
 
   // Tags of the seens as the other side samples them now
   assign apb_seen_tag_now = (cdc.apb_rst_seen === 1'b1 && apb_seen_last !== 1'b1) ?
@@ -159,7 +159,7 @@ module stg_ctl_fresh_chk
       answer_first = STALE;
       answer_second = STALE;
     end else begin
-      first = (dsp_flag_first === dsp_flag_sample) ? dsp_flag_sample_tag : dsp_flag_first_tag;
+      first  = (dsp_flag_first === dsp_flag_sample) ? dsp_flag_sample_tag : dsp_flag_first_tag;
       second = dsp_flag_first_tag;
       if (cdc.dsp_rst_seen === 1'b1 && dsp_seen_last !== 1'b1) seen = dsp_flag_second_tag;
       answer_first = (apb_seen_first === apb_answer_sample) ? apb_answer_sample_tag :

@@ -14,7 +14,7 @@ module stg_ctl_tb;
   logic clk_dsp;
   logic pclk;
   logic pclk_run;
-  bit clocks_held;  // the test drives both clocks
+  bit   clocks_held;  // the test drives both clocks
 
   // Periods rounded down to even picoseconds. The pclk phase delays its first edge, so that
   // equal periods need not give coincident edges. A stopped pclk stays low and restarts with

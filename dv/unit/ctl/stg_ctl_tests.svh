@@ -342,7 +342,8 @@ task automatic test_dsp_reset(bit mid_commit);
     end
     case (round / 2)
       0: begin
-        dsp_reset_then_access(hold, 1'b1, REG_COMMIT, 32'h1 | (32'(!bank_select) << 8), data, slverr);
+        dsp_reset_then_access(hold, 1'b1, REG_COMMIT, 32'h1 | (32'(!bank_select) << 8), data,
+                              slverr);
         if (slverr !== 1'b1) bench_error("COMMIT accepted in the first cycle after a DSP reset");
       end
       1: begin
@@ -1179,9 +1180,9 @@ task automatic test_apb_reset_twice_start();
     // Edges of the step. The write for the next pclk edge goes through the clocking block
     // of the APB interface, so that the BFM finds the bus as it left it.
     late = (step == 0) ? '0 : replay_late(step);
-    for (int sync = 0; sync < LATE_SYNCS; sync++) first_before[sync] = first_stage(late_sync_e'(sync));
+    foreach (first_before[sync]) first_before[sync] = first_stage(late_sync_e'(sync));
     pclk_edge = (step > 0) && REPLAY_PCLK[step] == "1" && REPLAY_PCLK[step-1] == "0";
-    accepted = pclk_edge && write_due && apb.presetn === 1'b1 && apb.pslverr === 1'b0;
+    accepted  = pclk_edge && write_due && apb.presetn === 1'b1 && apb.pslverr === 1'b0;
     if (pclk_edge) begin
       addr = next_addr;
       data = next_data;
@@ -1220,21 +1221,29 @@ task automatic test_apb_reset_twice_start();
     end
     if (step == int'(REPLAY_APB_RESET)) reset_dsp_edge = dsp_edges;
     if (trace)
-      $display("[%0t] step %0d pclk %b clk_dsp %b flags %b%b%b%b%b ready %b%b START %b%b",
-               $realtime, step, pclk, clk_dsp, cdc.apb_rst_flag, cdc.apb_rst_seen,
-               cdc.dsp_rst_flag, cdc.dsp_rst_seen, cdc.dsp_ready, u_regs.ready, u_ctrl.ready,
-               cdc.cmd_req[CMD_START], cdc.cmd_ack[CMD_START]);
+      $display(
+          "[%0t] step %0d flags %b ready %b%b START %b%b",
+          $realtime,
+          step,
+          {
+            cdc.apb_rst_flag, cdc.apb_rst_seen, cdc.dsp_rst_flag, cdc.dsp_rst_seen, cdc.dsp_ready
+          },
+          u_regs.ready,
+          u_ctrl.ready,
+          cdc.cmd_req[CMD_START],
+          cdc.cmd_ack[CMD_START]
+      );
 
     // Levels of the step
     #(REPLAY_STEP / 10);
     apb.presetn = (REPLAY_PRESETN[step] == "1");
-    rst_dsp_n = (REPLAY_RST_DSP_N[step] == "1");
+    rst_dsp_n   = (REPLAY_RST_DSP_N[step] == "1");
     #(REPLAY_STEP - 2 * (REPLAY_STEP / 10));
   end
 
   // Free clocks from here
   apb.presetn = 1'b1;
-  rst_dsp_n = 1'b1;
+  rst_dsp_n   = 1'b1;
   clocks_held = 1'b0;
 
   // The START written after the second APB reset is served once. One written later stands
@@ -1264,8 +1273,7 @@ task automatic test_apb_reset_twice_start();
   if (forgotten_pulses > 1)
     bench_error($sformatf("START forgotten in the APB reset served %0d times", forgotten_pulses));
   if (later_pulses != 1)
-    bench_error($sformatf(
-                "START written after the second APB reset served %0d times", later_pulses));
+    bench_error($sformatf("START written after the reset served %0d times", later_pulses));
 endtask
 
 // SNAPSHOT AND HISTOGRAM READ ACROSS A DSP RESET
