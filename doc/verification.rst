@@ -516,9 +516,10 @@ Design review
      - ``ctl_*_apb_reset_twice_start``, ``regs_cdc_stale_*``, ``regs_cdc_fresh``,
        ``regs_cdc_answers_bmc`` (bounded, depth 40); the served answer of
        ``regs_cdc_answers`` is undecided. On the single raise the replay
-       failed: the START written after the second APB reset was read as not served in
-       CMD_STATUS and never pulsed, and the bench first reported "request 1 rose while not
-       ready or acknowledged". On the two raises the configuration side is not ready at the
+       fails in both variants: the START written after the second APB reset is read as not
+       served in CMD_STATUS and never pulsed, the bench reports "request 1 rose while not
+       ready or acknowledged", and ``a_dsp_own_flag`` fails before that, at the DSP flag's
+       DONE of step 12. On the two raises the configuration side is not ready at the
        replayed write of the forgotten START, which returns PSLVERR, so the test then checks
        only that the START written once ready is served once
      - 
