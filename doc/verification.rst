@@ -79,6 +79,14 @@ served histogram count of the requested bin, and at most one command pulse or RA
 request. The busy bits are checked only against the commands in flight. A request that an
 APB reset lowered is not followed further.
 
+``stg_ctl_fresh_chk`` carries own flag answered and quiet at the APB seen of the
+``regs_cdc_fresh`` proof into the control benches (``a_apb_own_flag``, ``a_dsp_own_flag``,
+``a_apb_seen_quiet``). It tags every flag sample with the reset count of the flag's side
+and follows the tag through both synchronizer stages and the seen register, keeping the old
+tag where a first stage did not take the last sample. On the single raise the replay of
+``ctl_*_apb_reset_twice_start`` fails ``a_dsp_own_flag`` twice and ``a_apb_own_flag`` once,
+at the DONE edges the design review gives for HS-17 and HS-19.
+
 Targets
 -------
 
@@ -215,12 +223,15 @@ undecided TIMEOUT. Such a task is reported as a known failure and not counted as
      - ``a_req_rise_ready``, ``a_ack_rise_ready``, ``a_ack_once``, ``a_clear_once``
    * - in-reset flag and request handshakes of the register file and the commit controller
        under any resets, on a synchronizer that may resolve a bit one edge late
-     - ``regs_cdc_safety``, ``regs_cdc_answers``, ``regs_cdc_answers_bmc``,
-       ``regs_cdc_progress``, ``regs_cdc_cover``, ``regs_cdc_cover_long``
-     - every reset seen, no loss, no duplicate taken, none served in reset (proved); no
-       stale acknowledge and served answer (false, HS-17); not-served answer, answer data,
-       no duplicate served, active bank and progress (undecided); every cover point
-       reached
+     - ``regs_cdc_safety``, ``regs_cdc_forgotten``, ``regs_cdc_fresh``,
+       ``regs_cdc_stale_*`` (one task a port), ``regs_cdc_answers``,
+       ``regs_cdc_answers_bmc``, ``regs_cdc_progress``, ``regs_cdc_cover``,
+       ``regs_cdc_cover_long``
+     - every reset seen, no loss, no duplicate taken, none served in reset, own flag
+       answered, quiet at the APB seen and no stale acknowledge (proved); served and
+       not-served answers, answer data, no duplicate served, active bank and progress
+       (undecided, the answer properties bounded to depth 40 without a failure); every
+       cover point reached
 
 The input register and the trim are not proved. The MLSE data proof covers noiseless blocks
 with one marked block only, and the FFE proof covers the window select, not the multiply
@@ -369,6 +380,30 @@ Features
        ``ctl_*_apb_reset_dsp_handshake``
      - ``stg_ctl_cdc_chk``; the flag and returned-value assertions of
        ``stg_commit_ctrl_chk`` and ``stg_apb_regs_chk``
+   * - both ends of the clock range of the specification: ``pclk`` at the frequency of
+       ``clk_dsp`` (a third of a period apart, so that no edges coincide) and at one
+       sixteenth of it, set by ``+PCLK_PERIOD_PS`` and ``+PCLK_PHASE_PS``
+     - ``ctl_lr_dsp_reset_mid``, ``ctl_lr_apb_reset_mid``, ``ctl_lr_commit_groups`` and
+       ``ctl_lr_apb_reset_dsp_handshake``, each with the suffix ``_pclk_equal`` and
+       ``_pclk_div16``
+     - ``stg_ctl_cdc_chk``; ``c_commit_cancel_apb_reset`` is not hit at the equal end
+   * - two APB resets a synchronizer delay or more apart, then a commit once
+       COMMIT_STATUS.ready reads 1. The ready bit may fall once more after its first rise,
+       and ``commit_start`` then retries the refused COMMIT once ready reads 1 again
+     - ``ctl_*_apb_reset_twice_commit``, ``ctl_lr_apb_reset_twice_commit_pclk_equal``
+     - ``stg_ctl_cdc_chk``, ``stg_ctl_fresh_chk``. The test prints how often ready fell
+       again: never at the nominal clocks and twice with ``pclk`` at the frequency of
+       ``clk_dsp`` (seed 1)
+   * - two APB resets close together, a START forgotten in the second and START written
+       again once ready: the clocks, resets and writes of the ``regs_cdc_answers_bmc``
+       counterexample step by step, with the first synchronizer stages that the trace
+       resolves one edge late put back to their old value after the edge
+     - ``ctl_*_apb_reset_twice_start``. On a copy of the tree with the single raise it
+       failed in both variants: the START written after the second APB reset was read as
+       not served in CMD_STATUS and never pulsed. With the two raises the replayed write of
+       the forgotten START returns PSLVERR, so the test checks that the START written once
+       ready is served once
+     - ``stg_ctl_cdc_chk``; the answers of the control-bench model
    * - SNAPSHOT and histogram read across a DSP reset: the reset falls while the request
        crosses, while the acknowledge is high, after the answer is taken and after the
        handshake has ended; a request written while the reset is held and just after its

@@ -25,7 +25,7 @@ module regs_cdc_fv (
 
   // Fairness of the progress task: each clock rises at least once in every R global steps
   localparam R = 3;
-  localparam READY_BOUND = (40 + 11) * R;  // flipped commit draining across an APB reset
+  localparam READY_BOUND = (48 + 19) * R;  // flipped commit draining across an APB reset
   localparam CMD_BOUND = (6 + 5) * R;  // command written to its answer taken
 
   wire [PORTS-1:0] req;
@@ -425,12 +425,19 @@ module regs_cdc_fv (
         end
       end
 
+`ifdef STALE_ACK
+      // STALE_ACK names the port, or every port when it is PORTS
+      always @(*) begin
+        if (live && (port == `STALE_ACK || `STALE_ACK == PORTS)) begin
+          // No stale acknowledge: both samples taken were raised for the request held
+          assert (!take || (take_id == id_q && tag_held_q[TAG_W-1:3] == id_q));
+        end
+      end
+`endif
+
 `ifdef ANSWERS
       always @(*) begin
         if (live) begin
-          // No stale acknowledge: both samples taken were raised for the request held
-          assert (!take || (take_id == id_q && tag_held_q[TAG_W-1:3] == id_q));
-
           // Served and not-served answers, and the data taken with them
           assert (!take || take_served_g[port] == take_tag_served);
           assert (!(take && take_served_g[port]) || served_mark_q[id_q]);
@@ -452,11 +459,19 @@ module regs_cdc_fv (
           // No loss: a request ends before the next of its port is raised
           assert (!rise || !open_q);
 
-          // None served in reset, and a request whose sender was reset only from the
-          // synchronizer. Such a request may still be served after the next one is raised,
-          // when a late apb_rst_seen ends the APB flag handshake early.
+          // None served in reset
           assert (!serve_now || dsp_ready_g);
           assert (!refuse || dsp_done_g);
+        end
+      end
+`endif
+
+`ifdef FORGOTTEN
+      // A request whose sender was reset is served only from the synchronizer. Such a
+      // request may still be served after the next one is raised, when a late apb_rst_seen
+      // ends the APB flag handshake early.
+      always @(*) begin
+        if (live) begin
           assert (!(serve_now && reset_since_q) || dsp_edges_q < SYNC_STAGES + 2);
         end
       end

@@ -70,6 +70,18 @@ function automatic void check_outcome(int blocked, logic slverr, string what);
   if (blocked == 0 && slverr !== 1'b0) bench_error({what, " returned PSLVERR"});
 endfunction
 
+// Commands of a CMD write that returned no PSLVERR, at its access edge
+function automatic void note_cmd_accept(logic [CMDS-1:0] commands);
+  for (int command = 0; command < CMDS; command++) begin
+    if (commands[command]) begin
+      cmd_accepted[command]++;
+      cmd_accept_pclk[command] = pclk_edges;
+      model.cmd_busy_possible[command] = 1'b1;
+      model.port_accept(command, status_count);
+    end
+  end
+endfunction
+
 // Write with the model check of its outcome and effect
 task automatic write_reg_strobe(input logic [ADDR_W-1:0] addr, input word_t data,
                                 input logic [3:0] strobe, output logic slverr);
@@ -119,16 +131,7 @@ task automatic write_reg_strobe(input logic [ADDR_W-1:0] addr, input word_t data
     end
     REG_KIND_CMD: begin
       check_outcome(blocked, slverr, $sformatf("CMD 0x%02h", counted[CMDS-1:0]));
-      if (slverr === 1'b0) begin
-        for (int command = 0; command < CMDS; command++) begin
-          if (counted[command]) begin
-            cmd_accepted[command]++;
-            cmd_accept_pclk[command] = pclk_edges;
-            model.cmd_busy_possible[command] = 1'b1;
-            model.port_accept(command, status_count);
-          end
-        end
-      end
+      if (slverr === 1'b0) note_cmd_accept(counted[CMDS-1:0]);
     end
     REG_KIND_HIST_ADDR: begin
       check_outcome(blocked, slverr, "HIST_ADDR write");
@@ -159,6 +162,13 @@ task automatic commit_start(input group_mask_t mask, input bit bank_select);
   logic  status_error;
   word_t status;
   commit_write(mask, bank_select, slverr);
+
+  // Ready may fall once more after its first rise after a reset, so a refused write is
+  // retried once ready reads 1 again. The model has already failed a refusal it ruled out.
+  for (int attempt = 0; attempt < 2 && slverr === 1'b1; attempt++) begin
+    wait_ready(5.0);
+    commit_write(mask, bank_select, slverr);
+  end
   if (slverr !== 1'b0) begin
     apb.read(REG_COMMIT_STATUS, status, status_error);
     bench_error($sformatf(
@@ -321,18 +331,18 @@ task automatic dsp_reset_then_access(input int cycles, input bit write_access,
   @(posedge pclk);
   edge_time = $realtime;
   release_edge = dsp_edge_time;
-  while (release_edge <= edge_time + APB_PERIOD) release_edge += DSP_PERIOD;
+  while (release_edge <= edge_time + apb_period) release_edge += dsp_period;
   fork
     begin
       if (write_access) apb.write(addr, data, 4'hf, slverr);
       else apb.read(addr, rdata, slverr);
     end
     begin
-      #(release_edge - DSP_PERIOD + REQUEST_SKEW - $realtime);
+      #(release_edge - dsp_period + REQUEST_SKEW - $realtime);
       rst_dsp_n = 1'b1;
     end
   join
-  if (!(access_times[$] > release_edge && access_times[$] - APB_PERIOD < release_edge))
+  if (!(access_times[$] > release_edge && access_times[$] - apb_period < release_edge))
     bench_error(
         $sformatf(
         "access phase at %0t is not the first pclk edge after %0t", access_times[$], release_edge));

@@ -7,8 +7,6 @@ module stg_ctl_tb;
 
   localparam variant_e VARIANT = SHORT_REACH ? VARIANT_SR : VARIANT_LR;
   localparam int unsigned LANES = 32;
-  localparam int unsigned DSP_HALF = 1506;  // ps
-  localparam int unsigned APB_HALF = 2500;  // ps
   localparam int unsigned REQUEST_SKEW = 300;  // test requests after a DSP edge
   localparam int unsigned DRIVE_SKEW = 600;  // bench drive after a DSP edge
 
@@ -16,19 +14,32 @@ module stg_ctl_tb;
   logic clk_dsp;
   logic pclk;
   logic pclk_run;
+  bit   clocks_held;  // the test drives both clocks
 
+  // Periods rounded down to even picoseconds. The pclk phase delays its first edge, so that
+  // equal periods need not give coincident edges. A stopped pclk stays low and restarts with
+  // a rising edge.
   initial begin
+    int unsigned period;
+    int unsigned phase;
+    if ($value$plusargs("DSP_PERIOD_PS=%d", period)) dsp_period = realtime'(period / 2 * 2);
+    if ($value$plusargs("PCLK_PERIOD_PS=%d", period)) apb_period = realtime'(period / 2 * 2);
+    if (!$value$plusargs("PCLK_PHASE_PS=%d", phase)) phase = 0;
     clk_dsp = 1'b0;
-    forever #(DSP_HALF) clk_dsp = ~clk_dsp;
-  end
-
-  // A stopped pclk stays low and restarts with a rising edge
-  initial begin
     pclk = 1'b0;
-    forever begin
-      #(APB_HALF);
-      if (pclk_run || pclk) pclk = ~pclk;
-    end
+    fork
+      forever begin
+        #(dsp_period / 2);
+        if (!clocks_held) clk_dsp = ~clk_dsp;
+      end
+      begin
+        #(phase);
+        forever begin
+          #(apb_period / 2);
+          if (!clocks_held && (pclk_run || pclk)) pclk = ~pclk;
+        end
+      end
+    join_none
   end
 
   // INTERFACES AND UNITS
@@ -97,6 +108,37 @@ module stg_ctl_tb;
       .cdc        (cdc)
   );
 
+  // Every request synchronizer stage and acknowledge of the DSP side
+  logic [CMDS-1:0] cmd_stages;
+  logic [DSP_EVENTS-1:0] clear_stages;
+  logic receive_busy;
+
+  for (genvar index = 0; index < CMDS; index++) begin : g_cmd_stages
+    assign cmd_stages[index] = |u_ctrl.u_cmd.g_cmd[index].u_cmd.u_req_sync.stage_q;
+  end
+
+  for (genvar index = 0; index < DSP_EVENTS; index++) begin : g_clear_stages
+    assign clear_stages[index] = |u_ctrl.u_cmd.g_event[index].u_event.u_clear.u_req_sync.stage_q;
+  end
+
+  assign receive_busy = (cmd_stages != '0) || (clear_stages != '0) ||
+      (|u_ctrl.u_commit.u_req_sync.stage_q) || (|u_ctrl.u_cmd.u_hist.u_req_sync.stage_q) ||
+      cdc.commit_ack || cdc.hist_ack || (cdc.cmd_ack != '0) || (cdc.clear_ack != '0);
+
+  stg_ctl_fresh_chk u_fresh_chk (
+      .pclk          (pclk),
+      .presetn       (apb.presetn),
+      .clk_dsp       (clk_dsp),
+      .rst_dsp_n     (rst_dsp_n),
+      .apb_done      (u_regs.apb_done),
+      .apb_flag_first(u_ctrl.u_apb_rst_flag_sync.stage_q[0]),
+      .apb_seen_first(u_regs.u_apb_rst_seen_sync.stage_q[0]),
+      .dsp_flag_first(u_regs.u_dsp_rst_flag_sync.stage_q[0]),
+      .dsp_seen_first(u_ctrl.u_dsp_rst_seen_sync.stage_q[0]),
+      .receive_busy  (receive_busy),
+      .cdc           (cdc)
+  );
+
   stg_ctl_model model;
   string test_name;
   bit trace;
@@ -121,6 +163,7 @@ module stg_ctl_tb;
 
   // Observations
   int cmd_pulses[CMDS];
+  longint cmd_pulse_edges[CMDS][$];
   longint flip_edges[$];
   longint level_fall_edges[DSP_EVENTS][$];
   longint clear_ack_rise_edges[DSP_EVENTS][$];
@@ -201,7 +244,10 @@ module stg_ctl_tb;
 
       // Commands, one cycle each
       for (int command = 0; command < CMDS; command++) begin
-        if (cmd_pulse[command] === 1'b1) cmd_pulses[command]++;
+        if (cmd_pulse[command] === 1'b1) begin
+          cmd_pulses[command]++;
+          cmd_pulse_edges[command].push_back(dsp_edges);
+        end
       end
 
       // Event levels and clears
@@ -312,6 +358,19 @@ module stg_ctl_tb;
     if (model != null) model.port_pclk({cdc.hist_req, cdc.cmd_req});
   end
 
+  // Falls of the ready bit after its rise with no reset of either side in between
+  int ready_refalls;
+  bit ready_risen;
+
+  always @(posedge pclk) begin
+    if (apb.presetn !== 1'b1 || rst_dsp_n !== 1'b1) ready_risen <= 1'b0;
+    else if (u_regs.ready === 1'b1) ready_risen <= 1'b1;
+    else if (ready_risen) begin
+      ready_refalls <= ready_refalls + 1;
+      ready_risen   <= 1'b0;
+    end
+  end
+
   logic prev_irq;
   always @(negedge pclk) begin
     if (prev_irq === 1'b0 && irq === 1'b1) irq_rise_pclk.push_back(pclk_edges);
@@ -345,6 +404,7 @@ module stg_ctl_tb;
     model = new(VARIANT, LANES);
     model.hist_salt = 16'($urandom);
     pclk_run = 1'b1;
+    clocks_held = 1'b0;
     rst_dsp_n = 1'b0;
     apb.presetn = 1'b0;
     event_request = '0;
