@@ -1206,6 +1206,9 @@ branch references and the 12 speculative thresholds are:
    r(s,t)  = L[t] + ((h * L[s] + 64) >>> 7)         10 bits signed, s previous, t current
    th(s,t) = (r(s,t) + r(s,t+1)) >>> 1              t = 0, 1, 2
 
+The LR reset values (levels ±24 and ±72, alpha 64) put the outer references at ±108,
+inside the 8-bit range of ``y``.
+
 For lane k with previous decision ``s = d_{k-1}``, the decision is the number of
 thresholds ``th(s,0..2)`` that ``y_k`` exceeds strictly, so a sample equal to a threshold
 takes the lower level. The decision of lane 0 uses the last decision of the previous
@@ -2415,7 +2418,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
    * - 25
      - COEF
      - [7:0] L0, [15:8] L1, [23:16] L2, [31:24] L3, signed
-     - -96, -32, 32, 96
+     - -72, -24, 24, 72 / -96, -32, 32, 96
    * - 26
      - COEF
      - [7:0] mlse_rel_thr, [15:8] slicer_margin

@@ -278,7 +278,7 @@ module stg_ref_selftest;
 
   task automatic test_refs_hand();
     coef_grp_t coef;
-    int shift_lr[4] = '{-48, -16, 16, 48};
+    int shift_lr[4] = '{-36, -12, 12, 36};
     coef = set_default(VARIANT_LR).coef;
     for (int s = 0; s < 4; s++) begin
       for (int t = 0; t < 4; t++) begin

@@ -394,10 +394,11 @@ package stg_pkg;
     bank = '0;
     bank.coef.ffe[main_default(variant)] = coef_t'(64);
     bank.coef.feedback = (variant == VARIANT_LR) ? fb_t'(64) : fb_t'(0);
-    bank.coef.level[0] = level_t'(-96);
-    bank.coef.level[1] = level_t'(-32);
-    bank.coef.level[2] = level_t'(32);
-    bank.coef.level[3] = level_t'(96);
+    // LR levels leave room for alpha 0.5 on the outer references (72 + 36 < 128)
+    bank.coef.level[0] = level_t'((variant == VARIANT_LR) ? -72 : -96);
+    bank.coef.level[1] = level_t'((variant == VARIANT_LR) ? -24 : -32);
+    bank.coef.level[2] = level_t'((variant == VARIANT_LR) ? 24 : 32);
+    bank.coef.level[3] = level_t'((variant == VARIANT_LR) ? 72 : 96);
     bank.coef.mlse_rel_thr = 8'd8;
     bank.coef.slicer_margin = 8'd8;
     bank.shape.ntaps = 5'(ntaps(variant));
