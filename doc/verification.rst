@@ -79,6 +79,11 @@ served histogram count of the requested bin, and at most one command pulse or RA
 request. The busy bits are checked only against the commands in flight. A request that an
 APB reset lowered is not followed further.
 
+The model takes its reset values from the package defaults that the RTL uses, so a wrong
+default would pass every read check. ``ctl_*_reset_table`` therefore compares every bank and
+shadow word read after reset, and both DSP-side sets, with a table copied field by field
+from the register map of the interface specification.
+
 Targets
 -------
 
@@ -289,7 +294,7 @@ Features
      - tests
      - checker and cover points
    * - register access, byte strobes, reset values, reserved bits
-     - ``ctl_*_reg_access``, ``ctl_*_random``, ``regs_header``
+     - ``ctl_*_reg_access``, ``ctl_*_reset_table``, ``ctl_*_random``, ``regs_header``
      - ``stg_apb_regs_chk``
    * - PSLVERR on every misuse
      - ``ctl_*_pslverr``, ``ctl_*_back_to_back``, ``ctl_*_cmd``, ``ctl_*_hist``,

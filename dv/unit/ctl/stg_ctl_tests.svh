@@ -39,6 +39,116 @@ task automatic test_reg_access();
   write_reg(REG_IRQ_ENABLE, '0);
 endtask
 
+// RESET TABLE
+// Bank words after reset, field by field from the bank word table of the interface specification
+function automatic word_t spec_bank_word(int word);
+  bit long_reach = (VARIANT == VARIANT_LR);
+  int main = long_reach ? 3 : 1;
+  case (word)
+    BANK_FEEDBACK: return long_reach ? 32'd64 : 32'd0;
+    BANK_LEVELS:
+    return long_reach ? {8'sd72, 8'sd24, -8'sd24, -8'sd72} : {8'sd96, 8'sd32, -8'sd32, -8'sd96};
+    BANK_THRESH: return {16'b0, 8'd8, 8'd8};
+    BANK_SHAPE: return long_reach ? {19'b0, 5'd3, 3'b0, 5'd24} : {19'b0, 5'd1, 3'b0, 5'd8};
+    BANK_MLSE: return 32'd0;
+    BANK_GEAR0: return {7'b0, 1'b1, 8'd64, 3'b0, 5'd21, 3'b0, 5'd12};
+    BANK_GEAR1: return {24'b0, 8'd255};
+    default: return (word == main) ? 32'd64 : 32'd0;
+  endcase
+endfunction
+
+// Control shadow words after reset, from the control shadow word table
+function automatic word_t spec_ctrl_word(int word);
+  bit long_reach = (VARIANT == VARIANT_LR);
+  if (word < CTRL_TRIM) return {4{8'd128}};
+  case (word)
+    CTRL_TRIM: return {20'b0, 4'd10, 7'b0, 1'b0};
+    CTRL_AGC: return {8'd2, 8'd24, 4'b0, 4'd6, 7'b0, 1'b0};
+    CTRL_SIGDET: return {16'b0, 8'd4, 8'd8};
+    CTRL_DECODE: return 32'd0;
+    CTRL_EPOCH: return 32'd8;
+    CTRL_CDR: return {12'b0, 4'd8, 1'b0, 7'd0, 7'b0, 1'b0};
+    CTRL_EYE: return long_reach ? {8'd88, 8'd56, 8'd32, 8'd12} : {8'd88, 8'd48, 8'd32, 8'd16};
+    CTRL_LOCK0: return {16'd128, 8'd1, 2'b0, 2'd1, 4'd10};
+    CTRL_LOCK1: return {16'd4096, 16'd768};
+    CTRL_LOCK2: return {8'b0, 8'd4, 16'd16384};
+    CTRL_GEAR_ACQ0: return {7'b0, 1'b1, 8'd64, 3'b0, 5'd21, 3'b0, 5'd12};
+    CTRL_GEAR_ACQ1: return {24'b0, 8'd255};
+    CTRL_GEAR_TRK0: return {7'b0, 1'b0, 8'd16, 3'b0, 5'd21, 3'b0, 5'd12};
+    CTRL_GEAR_TRK1: return 32'd0;
+    CTRL_ADAPT: return {4'b0, 4'd0, 4'b0, 4'd8, 4'd6, 4'd8, 7'b0, 1'b1};
+    CTRL_HOLD: return 32'(2'b11) << (long_reach ? 2 : 0);  // main and first precursor
+    CTRL_BOUND: return {1'b0, 7'd120, 1'b0, 7'd8, 1'b0, 7'd127, 8'd255};
+    CTRL_MON: return {20'b0, 4'd10, 4'b0, 1'b0, 1'b0, 2'd2};
+    CTRL_SEQ0: return {16'd2048, 16'd1024};
+    CTRL_SEQ1: return {16'd16384, 16'd8192};
+    CTRL_SEQ2: return {16'b0, 16'd1024};
+    default: return 32'hxxxx_xxxx;
+  endcase
+endfunction
+
+// Every bank and shadow word read through APB after reset, and both DSP-side sets, against the
+// tables of the specification rather than the package defaults that the model shares
+task automatic test_reset_table();
+  /*verilator no_inline_task*/
+  word_t data;
+  word_t expected;
+  int mismatches = 0;
+  bank_words_t set_bank;
+  ctrl_words_t set_ctrl;
+  set_t dsp_set[2];
+  bank_t bank;
+
+  for (int index = 0; index < 2; index++) begin
+    for (int word = 0; word < BANK_WORDS; word++) begin
+      expected = spec_bank_word(word);
+      read_reg(bank_addr(index, word), data);
+      if (data !== expected) begin
+        mismatches++;
+        bench_error($sformatf("bank %0d word %0d reads 0x%08h after reset, table 0x%08h", index,
+                              word, data, expected));
+      end
+    end
+  end
+  for (int word = 0; word < CTRL_WORDS; word++) begin
+    expected = spec_ctrl_word(word);
+    read_reg(ctrl_addr(word), data);
+    if (data !== expected) begin
+      mismatches++;
+      bench_error($sformatf("CTRL word %0d reads 0x%08h after reset, table 0x%08h", word, data,
+                            expected));
+    end
+  end
+
+  dsp_set[0] = sets.set0;
+  dsp_set[1] = sets.set1;
+  foreach (dsp_set[index]) begin
+    bank = '0;
+    bank.coef = dsp_set[index].coef;
+    bank.shape = dsp_set[index].shape;
+    bank.mlse = dsp_set[index].mlse;
+    bank.gear = dsp_set[index].gear;
+    set_bank = bank_to_words(bank, VARIANT);
+    set_ctrl = ctrl_to_words(dsp_set[index].ctrl);
+    for (int word = 0; word < BANK_WORDS; word++) begin
+      if (set_bank[word] !== spec_bank_word(word)) begin
+        mismatches++;
+        bench_error($sformatf("DSP set %0d bank word %0d is 0x%08h after reset, table 0x%08h",
+                              index, word, set_bank[word], spec_bank_word(word)));
+      end
+    end
+    for (int word = 0; word < CTRL_WORDS; word++) begin
+      if (set_ctrl[word] !== spec_ctrl_word(word)) begin
+        mismatches++;
+        bench_error($sformatf("DSP set %0d CTRL word %0d is 0x%08h after reset, table 0x%08h",
+                              index, word, set_ctrl[word], spec_ctrl_word(word)));
+      end
+    end
+  end
+  $display("reset table: %0d bank words, %0d CTRL words and two DSP sets compared, %0d differ",
+           2 * BANK_WORDS, CTRL_WORDS, mismatches);
+endtask
+
 // ERROR RESPONSES
 task automatic test_pslverr();
   /*verilator no_inline_task*/
@@ -1210,6 +1320,7 @@ task automatic run_test(string name);
   /*verilator no_inline_task*/
   case (name)
     "reg_access": test_reg_access();
+    "reset_table": test_reset_table();
     "pslverr": test_pslverr();
     "commit_groups": test_commit_groups();
     "drain": test_drain();
