@@ -126,6 +126,16 @@ task automatic ser_adapt(stg_taps_file taps, int cycles);
   wait_cycles(cycles);
 endtask
 
+// Reliability threshold of a study run in bank 0, the reset value unless +rel_thr gives another
+task automatic ser_study_rel_thr();
+  /*verilator no_inline_task*/
+  coef_grp_t coef = bank_default(VARIANT).coef;
+  int rel_thr;
+  if (!$value$plusargs("rel_thr=%d", rel_thr)) return;
+  bank_write(0, BANK_THRESH, {16'b0, coef.slicer_margin, 8'(rel_thr)});
+  $display("study: mlse_rel_thr %0d", rel_thr);
+endtask
+
 // LR symbol error rate on PRBS31 with MLSE on, at a fixed phase or in loop mode, scored
 // against the floating-point model on the same dumped samples
 task automatic test_ser();
@@ -154,6 +164,7 @@ task automatic test_ser();
   write_coef(0, taps.coefficients, taps.feedback, taps.levels);
   write_shape(0, taps.taps, taps.main);
   bank_write(0, BANK_MLSE, 32'h1);
+  ser_study_rel_thr();
   ctrl_write(CTRL_CDR, cdr_word(1'b1, taps.pi_code));
   commit_ok(groups(1, 1, 1, 0, 1), 0);
   settle_manual(taps.pi_code);
