@@ -1268,6 +1268,72 @@ prefix maps for the decisions; any association order gives the same integers. Th
 runs continuously in the LR build and waits one block for its lookahead. Its latency, FFE
 output to decisions, is 12 cycles.
 
+Reliability threshold
+~~~~~~~~~~~~~~~~~~~~~
+
+The LR reset value of ``mlse_rel_thr`` is 20. An FEC that decodes erasures wants nearly
+every wrong symbol flagged and few right ones, so we took the smallest value that leaves at
+most 5 percent of the wrong symbols without a flag at both noise levels of the table below.
+At the noise of the LR symbol error rate tests it then flags 0.38 percent of the symbols
+and 98.6 percent of the wrong ones. A wrong symbol is one that differs from the transmitted
+symbol.
+
+The counts come from the ``ser_lr`` test of the 160-lane LR top-level testbench at a fixed
+phase, with the taps and levels of the LR test case, PRBS31 and no precoding, and with
+``+rel_thr`` setting the threshold. Every run at one noise level used the same seed, so its
+samples, decisions and wrong symbols are the same for every threshold and only the flags
+differ. At 2.75 codes rms, 10,000,000 symbols gave 959 wrong (9.6e-5); at 3.25 codes rms,
+4,000,000 symbols gave 4,166 wrong (1.04e-3).
+
+.. list-table:: Flags against ``mlse_rel_thr``
+   :header-rows: 1
+
+   * - ``mlse_rel_thr``
+     - flagged at 2.75 codes rms
+     - wrong without a flag, of 959
+     - flagged at 3.25 codes rms
+     - wrong without a flag, of 4,166
+   * - 8
+     - 0.039 %
+     - 169
+     - 0.27 %
+     - 1,261
+   * - 12
+     - 0.089 %
+     - 69
+     - 0.52 %
+     - 633
+   * - 16
+     - 0.19 %
+     - 25
+     - 0.91 %
+     - 293
+   * - 20
+     - 0.38 %
+     - 13
+     - 1.53 %
+     - 123
+   * - 24
+     - 0.73 %
+     - 7
+     - 2.51 %
+     - 59
+   * - 28
+     - 1.37 %
+     - 2
+     - 4.07 %
+     - 31
+   * - 32
+     - 2.46 %
+     - 2
+     - 6.32 %
+     - 12
+   * - 40
+     - 7.17 %
+     - 0
+     - 14.1 %
+     - 6
+
 Decode
 ------
 
@@ -2422,7 +2488,7 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
    * - 26
      - COEF
      - [7:0] mlse_rel_thr, [15:8] slicer_margin
-     - 8, 8
+     - 20, 8 / 8, 8
    * - 27
      - SHAPE
      - [4:0] ntaps, [12:8] main

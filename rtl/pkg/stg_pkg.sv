@@ -399,7 +399,7 @@ package stg_pkg;
     bank.coef.level[1] = level_t'((variant == VARIANT_LR) ? -24 : -32);
     bank.coef.level[2] = level_t'((variant == VARIANT_LR) ? 24 : 32);
     bank.coef.level[3] = level_t'((variant == VARIANT_LR) ? 72 : 96);
-    bank.coef.mlse_rel_thr = 8'd8;
+    bank.coef.mlse_rel_thr = (variant == VARIANT_LR) ? 8'd20 : 8'd8;
     bank.coef.slicer_margin = 8'd8;
     bank.shape.ntaps = 5'(ntaps(variant));
     bank.shape.main = 5'(main_default(variant));

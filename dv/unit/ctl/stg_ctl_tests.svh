@@ -48,7 +48,7 @@ function automatic word_t spec_bank_word(int word);
     BANK_FEEDBACK: return long_reach ? 32'd64 : 32'd0;
     BANK_LEVELS:
     return long_reach ? {8'sd72, 8'sd24, -8'sd24, -8'sd72} : {8'sd96, 8'sd32, -8'sd32, -8'sd96};
-    BANK_THRESH: return {16'b0, 8'd8, 8'd8};
+    BANK_THRESH: return long_reach ? {16'b0, 8'd8, 8'd20} : {16'b0, 8'd8, 8'd8};
     BANK_SHAPE: return long_reach ? {19'b0, 5'd3, 3'b0, 5'd24} : {19'b0, 5'd1, 3'b0, 5'd8};
     BANK_MLSE: return 32'd0;
     BANK_GEAR0: return {7'b0, 1'b1, 8'd64, 3'b0, 5'd21, 3'b0, 5'd12};
@@ -87,39 +87,37 @@ function automatic word_t spec_ctrl_word(int word);
   endcase
 endfunction
 
+function automatic int reset_mismatch(string where, int word, word_t value, word_t expected);
+  if (value === expected) return 0;
+  bench_error($sformatf(
+              "%s word %0d is 0x%08h after reset, table 0x%08h", where, word, value, expected));
+  return 1;
+endfunction
+
 // Every bank and shadow word read through APB after reset, and both DSP-side sets, against the
 // tables of the specification rather than the package defaults that the model shares
 task automatic test_reset_table();
   /*verilator no_inline_task*/
   word_t data;
-  word_t expected;
   int mismatches = 0;
   bank_words_t set_bank;
   ctrl_words_t set_ctrl;
   set_t dsp_set[2];
   bank_t bank;
 
+  // APB reads
   for (int index = 0; index < 2; index++) begin
     for (int word = 0; word < BANK_WORDS; word++) begin
-      expected = spec_bank_word(word);
       read_reg(bank_addr(index, word), data);
-      if (data !== expected) begin
-        mismatches++;
-        bench_error($sformatf("bank %0d word %0d reads 0x%08h after reset, table 0x%08h", index,
-                              word, data, expected));
-      end
+      mismatches += reset_mismatch($sformatf("bank %0d", index), word, data, spec_bank_word(word));
     end
   end
   for (int word = 0; word < CTRL_WORDS; word++) begin
-    expected = spec_ctrl_word(word);
     read_reg(ctrl_addr(word), data);
-    if (data !== expected) begin
-      mismatches++;
-      bench_error($sformatf("CTRL word %0d reads 0x%08h after reset, table 0x%08h", word, data,
-                            expected));
-    end
+    mismatches += reset_mismatch("CTRL", word, data, spec_ctrl_word(word));
   end
 
+  // DSP-side sets
   dsp_set[0] = sets.set0;
   dsp_set[1] = sets.set1;
   foreach (dsp_set[index]) begin
@@ -131,18 +129,12 @@ task automatic test_reset_table();
     set_bank = bank_to_words(bank, VARIANT);
     set_ctrl = ctrl_to_words(dsp_set[index].ctrl);
     for (int word = 0; word < BANK_WORDS; word++) begin
-      if (set_bank[word] !== spec_bank_word(word)) begin
-        mismatches++;
-        bench_error($sformatf("DSP set %0d bank word %0d is 0x%08h after reset, table 0x%08h",
-                              index, word, set_bank[word], spec_bank_word(word)));
-      end
+      mismatches += reset_mismatch($sformatf("DSP set %0d bank", index), word, set_bank[word],
+                                   spec_bank_word(word));
     end
     for (int word = 0; word < CTRL_WORDS; word++) begin
-      if (set_ctrl[word] !== spec_ctrl_word(word)) begin
-        mismatches++;
-        bench_error($sformatf("DSP set %0d CTRL word %0d is 0x%08h after reset, table 0x%08h",
-                              index, word, set_ctrl[word], spec_ctrl_word(word)));
-      end
+      mismatches += reset_mismatch($sformatf("DSP set %0d CTRL", index), word, set_ctrl[word],
+                                   spec_ctrl_word(word));
     end
   end
   $display("reset table: %0d bank words, %0d CTRL words and two DSP sets compared, %0d differ",
