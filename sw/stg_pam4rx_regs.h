@@ -171,6 +171,12 @@
 #define STG_BANK_MLSE_ENABLE_SHIFT      0u
 #define STG_BANK_MLSE_ENABLE_MASK       0x00000001u
 
+/* Reset values of the level and threshold words */
+#define STG_BANK_LEVELS_RESET_LR        0x4818E8B8u  /* -72, -24, 24, 72 */
+#define STG_BANK_LEVELS_RESET_SR        0x6020E0A0u  /* -96, -32, 32, 96 */
+#define STG_BANK_THRESH_RESET_LR        0x00000814u  /* mlse_rel_thr 20, slicer_margin 8 */
+#define STG_BANK_THRESH_RESET_SR        0x00000808u  /* mlse_rel_thr 8, slicer_margin 8 */
+
 /* Gear words, both in a bank (29, 30) and as presets in the control shadow */
 #define STG_GEAR_KP_SHIFT               0u
 #define STG_GEAR_KP_MASK                0x0000001Fu

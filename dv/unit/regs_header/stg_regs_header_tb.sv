@@ -86,6 +86,7 @@ module stg_regs_header_tb;
     gear_grp_t gear;
     logic [1:0][31:0] gear_words;
     status_t status;
+    bank_words_t reset_words;
     string name;
 
     // ADDRESSES
@@ -254,6 +255,14 @@ module stg_regs_header_tb;
     bank = '0;
     bank.mlse.enable = '1;
     check_field("STG_BANK_MLSE_ENABLE", bank_field(BANK_MLSE, bank));
+
+    // BANK RESET VALUES
+    reset_words = bank_to_words(bank_default(VARIANT_LR), VARIANT_LR);
+    check("STG_BANK_LEVELS_RESET_LR", reset_words[BANK_LEVELS]);
+    check("STG_BANK_THRESH_RESET_LR", reset_words[BANK_THRESH]);
+    reset_words = bank_to_words(bank_default(VARIANT_SR), VARIANT_SR);
+    check("STG_BANK_LEVELS_RESET_SR", reset_words[BANK_LEVELS]);
+    check("STG_BANK_THRESH_RESET_SR", reset_words[BANK_THRESH]);
 
     // GEAR WORDS
     gear = '0;
