@@ -86,7 +86,7 @@ def main():
     parser = argparse.ArgumentParser(description="RTL symbol error rate against the floating-point model.")
     parser.add_argument("dump", type=Path, help="sample dump written by the ser_lr test of the top-level testbench")
     parser.add_argument("--taps", type=Path, default=ser_model.CASES_DIR / "taps_lr.txt")
-    parser.add_argument("--rel-thr", type=float, default=8.0, help="reliability threshold")
+    parser.add_argument("--rel-thr", type=float, default=20.0, help="reliability threshold")
     parser.add_argument("--search", type=int, default=4096, help="delay search range, symbols")
     args = parser.parse_args()
 

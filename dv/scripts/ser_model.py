@@ -158,7 +158,7 @@ def main():
     parser.add_argument("dump", type=Path, help="sample dump written by the testbench")
     parser.add_argument("--taps", type=Path, default=CASES_DIR / "taps_lr.txt")
     parser.add_argument("--skip-blocks", type=int, default=0, help="blocks left out at the start")
-    parser.add_argument("--rel-thr", type=float, default=8.0, help="reliability threshold")
+    parser.add_argument("--rel-thr", type=float, default=20.0, help="reliability threshold")
     parser.add_argument("--search", type=int, default=4096, help="delay search range, symbols")
     args = parser.parse_args()
 
