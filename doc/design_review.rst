@@ -66,11 +66,12 @@ First review
        blocks.
      - ``make test``: ``lr32_mlse_precode_noise_lr``, ``lr160_mlse_precode_noise_lr``
        (precoding and the MLSE on, noise of 3.25 codes rms, 320,000 symbols). At 32 lanes
-       476 symbols are wrong and 350 of them carry the flag, 170 only through the previous
-       symbol's flag (4 of these across a block boundary). At 160 lanes 448 are wrong, 324
-       flagged and 154 flagged through the previous symbol (2 across a boundary). The wrong
-       symbols without a flag (126 and 124) all follow MLSE decisions that were not flagged
-       themselves, which the threshold rule allows at the default ``mlse_rel_thr`` of 8.
+       444 symbols are wrong and 437 of them carry the flag, 201 only through the previous
+       symbol's flag (6 of these across a block boundary). At 160 lanes 424 are wrong, 417
+       flagged and 185 flagged through the previous symbol (1 across a boundary). The wrong
+       symbols without a flag (7 and 7) all follow MLSE decisions that were not flagged
+       themselves, which the threshold rule allows at the LR reset value of ``mlse_rel_thr``
+       (20).
        ``rx_reliability`` follows the OR rule on every symbol and equals the reference
        model on every cycle. The decode checker also recomputes the rule on every cycle of
        the LR top-level runs (``lr32_valid_drop_lr_mlse_precode``).
