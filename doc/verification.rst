@@ -87,6 +87,11 @@ tag where a first stage did not take the last sample. On the single raise the re
 ``ctl_*_apb_reset_twice_start`` fails ``a_dsp_own_flag`` twice and ``a_apb_own_flag`` once,
 at the DONE edges the design review gives for HS-17 and HS-19.
 
+The model takes its reset values from the package defaults that the RTL uses, so a wrong
+default would pass every read check. ``ctl_*_reset_table`` therefore compares every bank and
+shadow word read after reset, and both DSP-side sets, with a table copied field by field
+from the register map of the interface specification.
+
 Targets
 -------
 
@@ -352,7 +357,7 @@ Features
      - tests
      - checker and cover points
    * - register access, byte strobes, reset values, reserved bits
-     - ``ctl_*_reg_access``, ``ctl_*_random``, ``regs_header``
+     - ``ctl_*_reg_access``, ``ctl_*_reset_table``, ``ctl_*_random``, ``regs_header``
      - ``stg_apb_regs_chk``
    * - PSLVERR on every misuse
      - ``ctl_*_pslverr``, ``ctl_*_back_to_back``, ``ctl_*_cmd``, ``ctl_*_hist``,
