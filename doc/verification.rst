@@ -137,6 +137,35 @@ Targets
      - ``sr160_inservice_commits_sr``, ``lr160_inservice_commits_lr``,
        ``sr32_adapt_shape_sr``, ``lr32_adapt_shape_lr``
      - 
+   * - line level step of +2 and -2 dB in TRACK: the AGC restores the level, lock holds, no
+       slip, and the error rate returns to the steady state
+     - gain settled within 1,024 cycles; errors at most 1.25 times the steady state
+     - ``lr160_agc_step_up``, ``lr160_agc_step_down``, ``sr160_agc_step_up``,
+       ``sr160_agc_step_down``
+     - 
+
+The level step tests bring the link up by the sequencer from the nominal preset at +200 ppm
+with 0.1 UI of sinusoidal jitter, with the configuration of the bring-up tests (AGC on with the
+target of the nominal channel, adaptation with its reset steps). In TRACK they switch on the
+noise of the list's ``+noise_rms``, chosen for a symbol error rate near 1e-3, and after 4,096
+cycles count the errors of 8,192 cycles as the steady state. The line level then steps, and
+the check is as follows.
+
+* The first ``vga_code`` change after the step goes in the direction that restores the level,
+  and so does the net change.
+* The gain has settled within 1,024 cycles of the step, the specification's time for the AGC to
+  close 4 dB. It has settled from the change after which every code is within one of the final
+  code. The level it leaves differs from the steady state by less than the width of the dead
+  band.
+* Lock holds from the noise to the end: no fall of the model's lock, no LOL event, every
+  snapshot (one per 1,024 cycles) reads lock and the tracking gear, and the model's sequencer
+  stays in TRACK.
+* The sink stays aligned at the delay it found in TRACK, and the reference model agrees on
+  every cycle.
+* The 8,192 cycles that start 1,024 cycles after the step hold at most 1.25 times the errors of
+  the steady-state window, which must hold at least 500. With about 1,000 errors a window, the
+  ratio of two equal windows has a standard deviation of about 4.5 percent, or 6.3 percent when
+  the errors come in pairs, so the limit lies about four deviations above one.
 
 Invariants
 ----------

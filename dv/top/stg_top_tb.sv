@@ -526,6 +526,7 @@ module stg_top_tb;
   `include "stg_top_tests_seq_exits.svh"
   `include "stg_top_tests_channels.svh"
   `include "stg_top_tests_track_noise.svh"
+  `include "stg_top_tests_agc_step.svh"
 
   // RUN
 
@@ -542,6 +543,7 @@ module stg_top_tb;
     if (!found) run_channel_test(test_name, found);
     if (!found) run_inservice_test(test_name, found);
     if (!found) run_track_noise_test(test_name, found);
+    if (!found) run_agc_step_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
