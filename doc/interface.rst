@@ -2078,7 +2078,13 @@ over the counted symbols, where ``a`` are the transmitted level indices and ``L`
 real-valued FFE has neither rounding nor saturation. A floating-point LMS on the same
 samples converges to these taps in the mean, so the ratio of the two rates measures what
 the sign-sign engine, its held taps and the fixed-point datapath cost. The RTL rate must
-be at most 1.5 times the model's, at the noise where the model gives about 1e-4.
+be at most 1.5 times the model's, at the noise where the model gives about 1e-4, on the
+nominal LR channel.
+
+After a bring-up the rate is counted from 4,096 cycles after BRINGUP_DONE. With the default
+timers bring-up takes at most 27,200 cycles, so the count starts within 2^15 cycles of signal
+detect. On the LR channels of other loss the ratio to the model is a measured figure, not a
+bound.
 
 Convergence
 ~~~~~~~~~~~

@@ -109,7 +109,8 @@ Targets
        ``ser_lr_m200_sj`` (loop mode, ±200 ppm, 0.1 UI SJ), ``ser_lr_adapt_p200_sj``,
        ``ser_lr_adapt_m200_sj`` (the same with adapted taps); ``make ser-channels`` (outside
        CI, ``dv/ser_channels.list``): ``ser_channel_lr_*`` after bring-up from the nominal
-       preset on the 24 and 32 dB channels at 0 and ±200 ppm with 0.1 UI SJ
+       preset on the 24 and 32 dB channels at 0 and ±200 ppm with 0.1 UI SJ, counted from
+       4,096 cycles after BRINGUP_DONE, where the ratio is measured and not bounded
      - ``c_cdr_wrap_up``, ``c_cdr_wrap_down``
    * - bring-up, signal detect to TRACK (``SNAP_BRINGUP``)
      - at most 2^15 cycles

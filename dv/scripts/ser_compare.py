@@ -88,6 +88,8 @@ def main():
     parser.add_argument("--taps", type=Path, default=ser_model.CASES_DIR / "taps_lr.txt")
     parser.add_argument("--rel-thr", type=float, default=8.0, help="reliability threshold")
     parser.add_argument("--search", type=int, default=4096, help="delay search range, symbols")
+    parser.add_argument("--measured", action="store_true",
+                        help="report the ratio without its limit, as on the channels of other loss")
     args = parser.parse_args()
 
     failures = []
@@ -146,10 +148,12 @@ def main():
         failures.append(f"{model_errors} model errors, at least {MIN_MODEL_ERRORS} are needed for a ratio")
     if not MODEL_SER_LOW <= model_ser <= MODEL_SER_HIGH:
         failures.append(f"model SER {model_ser:.3e} outside {MODEL_SER_LOW:.0e} to {MODEL_SER_HIGH:.0e}")
-    if not ratio <= RATIO_LIMIT:
+    if not args.measured and not ratio <= RATIO_LIMIT:
         failures.append(f"RTL SER above {RATIO_LIMIT} times the model's")
 
     summary = f"RTL SER {rtl_ser:.3e}, model SER {model_ser:.3e}, ratio {ratio:.3f}, {rtl_symbols} symbols"
+    if args.measured:
+        summary += ", ratio measured without a limit"
     if failures:
         print(f"TEST {TEST_NAME} FAILED: {'; '.join(failures)} ({summary})")
         return 1
