@@ -102,6 +102,39 @@ package stg_ref_pkg;
     end
   endfunction
 
+  // RESET VALUES
+
+  // The COEF group of the specification's bank table is spelled out here, so that the model
+  // does not take those values from the design's package
+  localparam int REF_LEVEL_RESET[LEVELS] = '{-96, -32, 32, 96};
+  localparam int REF_MLSE_REL_THR_RESET = 8;
+  localparam int REF_SLICER_MARGIN_RESET = 8;
+
+  function automatic coef_grp_t ref_coef_default(variant_e variant);
+    coef_grp_t coef;
+    coef = '0;
+    coef.ffe[(variant == VARIANT_LR) ? 3 : 1] = coef_t'(64);
+    coef.feedback = (variant == VARIANT_LR) ? fb_t'(64) : fb_t'(0);
+    for (int level = 0; level < LEVELS; level++) coef.level[level] = level_t'(REF_LEVEL_RESET[level]);
+    coef.mlse_rel_thr = 8'(REF_MLSE_REL_THR_RESET);
+    coef.slicer_margin = 8'(REF_SLICER_MARGIN_RESET);
+    return coef;
+  endfunction
+
+  function automatic bank_t ref_bank_default(variant_e variant);
+    bank_t bank;
+    bank = bank_default(variant);
+    bank.coef = ref_coef_default(variant);
+    return bank;
+  endfunction
+
+  function automatic set_t ref_set_default(variant_e variant);
+    set_t set;
+    set = set_default(variant);
+    set.coef = ref_coef_default(variant);
+    return set;
+  endfunction
+
   // AGC AND SIGNAL DETECT
 
   typedef struct packed {
@@ -1039,8 +1072,8 @@ package stg_ref_pkg;
     // RESETS
 
     function void dsp_reset();
-      sets[0] = set_default(VARIANT);
-      sets[1] = set_default(VARIANT);
+      sets[0] = ref_set_default(VARIANT);
+      sets[1] = ref_set_default(VARIANT);
       work_tag = 1'b0;
       index = 0;
       blocks.delete();
@@ -1091,7 +1124,7 @@ package stg_ref_pkg;
 
     function void apb_reset();
       bank_t bank;
-      bank = bank_default(VARIANT);
+      bank = ref_bank_default(VARIANT);
       bank_words[0] = bank_to_words(bank, VARIANT);
       bank_words[1] = bank_to_words(bank, VARIANT);
       ctrl_words = ctrl_to_words(ctrl_default(VARIANT));
