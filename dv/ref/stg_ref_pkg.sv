@@ -106,8 +106,10 @@ package stg_ref_pkg;
 
   // The COEF group of the specification's bank table is spelled out here, so that the model
   // does not take those values from the design's package
-  localparam int REF_LEVEL_RESET[LEVELS] = '{-96, -32, 32, 96};
-  localparam int REF_MLSE_REL_THR_RESET = 8;
+  localparam int REF_LEVEL_RESET_LR[LEVELS] = '{-72, -24, 24, 72};
+  localparam int REF_LEVEL_RESET_SR[LEVELS] = '{-96, -32, 32, 96};
+  localparam int REF_MLSE_REL_THR_RESET_LR = 20;
+  localparam int REF_MLSE_REL_THR_RESET_SR = 8;
   localparam int REF_SLICER_MARGIN_RESET = 8;
 
   function automatic coef_grp_t ref_coef_default(variant_e variant);
@@ -115,8 +117,11 @@ package stg_ref_pkg;
     coef = '0;
     coef.ffe[(variant == VARIANT_LR) ? 3 : 1] = coef_t'(64);
     coef.feedback = (variant == VARIANT_LR) ? fb_t'(64) : fb_t'(0);
-    for (int level = 0; level < LEVELS; level++) coef.level[level] = level_t'(REF_LEVEL_RESET[level]);
-    coef.mlse_rel_thr = 8'(REF_MLSE_REL_THR_RESET);
+    for (int level = 0; level < LEVELS; level++)
+      coef.level[level] = level_t'((variant == VARIANT_LR) ? REF_LEVEL_RESET_LR[level] :
+                                                             REF_LEVEL_RESET_SR[level]);
+    coef.mlse_rel_thr = 8'((variant == VARIANT_LR) ? REF_MLSE_REL_THR_RESET_LR :
+                                                     REF_MLSE_REL_THR_RESET_SR);
     coef.slicer_margin = 8'(REF_SLICER_MARGIN_RESET);
     return coef;
   endfunction
