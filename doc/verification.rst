@@ -156,8 +156,9 @@ the check is as follows.
   and so does the net change.
 * The gain has settled within 1,024 cycles of the step, the specification's time for the AGC to
   close 4 dB. It has settled from the change after which every code is within one of the final
-  code. The level it leaves differs from the steady state by less than the width of the dead
-  band.
+  code. Over the checked window below, the mean ``|x|`` of lanes 0 to 15 at the ADC, which
+  the bench takes from the samples it drives, lies within ``agc_target ± agc_deadband`` (up to
+  one code above, because the AGC truncates its mean).
 * Lock holds from the noise to the end: no fall of the model's lock, no LOL event, every
   snapshot (one per 1,024 cycles) reads lock and the tracking gear, and the model's sequencer
   stays in TRACK.

@@ -11,6 +11,30 @@ localparam real VGA_STEP_DB = 0.25;
 longint step_cycles_out_of_track = 0;
 bit step_watching_track = 1'b0;
 
+// Mean |x| of lanes 0 to 15 at the ADC, as the bench drives them, over valid blocks
+bit step_level_on = 1'b0;
+longint step_level_sum = 0;
+longint step_level_samples = 0;
+
+always @(posedge clk_dsp)
+  if (step_level_on && adc_valid === 1'b1)
+    for (int lane = 0; lane < 16; lane++) begin
+      int sample;
+      sample = int'($signed(adc_data[lane*ADC_W+:ADC_W]));
+      step_level_sum += (sample < 0) ? -sample : sample;
+      step_level_samples++;
+    end
+
+function automatic real step_level();
+  return (step_level_samples == 0) ? 0.0 : real'(step_level_sum) / real'(step_level_samples);
+endfunction
+
+function automatic void step_level_restart();
+  step_level_sum = 0;
+  step_level_samples = 0;
+  step_level_on = 1'b1;
+endfunction
+
 // Cycles the model's sequencer spends outside TRACK while the watch is on
 task automatic step_watch_track();
   /*verilator no_inline_task*/
@@ -46,8 +70,8 @@ task automatic step_run(longint cycles, inout longint snapshots, inout longint u
 endtask
 
 // Bring-up by the sequencer at +ppm with the jitter of +sj_ui, noise of +noise_rms in TRACK,
-// then the line level steps by +step_db. The AGC must restore the level within STEP_AGC_LIMIT
-// cycles, lock must hold, the output must stay at one delay, and the errors of the STEP_WINDOW
+// then the line level steps by +step_db. The AGC must restore the level to its dead band within
+// STEP_AGC_LIMIT cycles, lock must hold, the output must stay at one delay, and the errors of the STEP_WINDOW
 // cycles that follow STEP_AGC_LIMIT must be at most STEP_SER_RATIO times those of the same span
 // before the step. With about 1,000 errors a window the ratio of two equal windows has a
 // standard deviation of about 4.5 percent, or 6.3 percent when errors come in pairs, so the
@@ -77,7 +101,10 @@ task automatic test_agc_step();
   int                  restoring;
   int                  path[$];
   longint              path_edges[$];
-  real                 band_db;
+  real                 low;
+  real                 high;
+  real                 reference_level;
+  real                 checked_level;
   real                 restored_db;
   real                 reference_rate;
   real                 checked_rate;
@@ -106,7 +133,9 @@ task automatic test_agc_step();
            jitter);
   step_run(STEP_NOISE_SETTLE, snapshots, unlocked);
   sink.clear_counts();
+  step_level_restart();
   step_run(STEP_WINDOW, snapshots, unlocked);
+  reference_level = step_level();
   reference_errors = sink.symbol_errors;
   reference_symbols = sink.symbols;
   reference_rate = real'(reference_errors) / real'((reference_symbols > 0) ? reference_symbols : 1);
@@ -134,7 +163,10 @@ task automatic test_agc_step();
   join_none
   step_run(STEP_AGC_LIMIT, snapshots, unlocked);
   sink.clear_counts();
+  step_level_restart();
   step_run(STEP_WINDOW, snapshots, unlocked);
+  checked_level = step_level();
+  step_level_on = 1'b0;
   checked_errors = sink.symbol_errors;
   checked_symbols = sink.symbols;
   checked_rate = real'(checked_errors) / real'((checked_symbols > 0) ? checked_symbols : 1);
@@ -150,24 +182,24 @@ task automatic test_agc_step();
       settled_at = (i + 1 < path.size()) ? path_edges[i+1] - step_edge : -1;
   first_move = (path.size() > 1) ? path[1] - path[0] : 0;
 
-  // Gain
+  // Gain. The AGC truncates its mean, so a level up to one code above the dead band is inside it.
   ctrl = model.sets[model.work_tag].ctrl;
-  band_db = 20.0 * $log10(real'(int'(ctrl.agc_target) + int'(ctrl.agc_deadband)) /
-                          real'(int'(ctrl.agc_target) - int'(ctrl.agc_deadband)));
+  low = real'(int'(ctrl.agc_target) - int'(ctrl.agc_deadband));
+  high = real'(int'(ctrl.agc_target) + int'(ctrl.agc_deadband) + 1);
   restored_db = step_db + real'(vga_after - vga_before) * VGA_STEP_DB;
   $display("AGC: vga_code %0d before the step, %0d at the end, settled %0d cycles after the step, %0d changes:%s",
            vga_before, vga_after, settled_at, path.size() - 1, vga_path_text(path, path_edges,
                                                                              step_edge));
-  $display("AGC: level %0.2f dB from the steady state after the step and the gain, dead band %0.2f dB wide, window mean %0d, target %0d",
-           restored_db, band_db, model.agc.mean, ctrl.agc_target);
+  $display("AGC: mean |x| at the ADC %0.2f before the step and %0.2f after it, dead band %0.0f to %0.0f, level %0.2f dB from the steady state",
+           reference_level, checked_level, low, high, restored_db);
   expect_that(first_move == restoring, $sformatf(
               "first vga_code move %0d after a step of %0.1f dB, %0d expected", first_move,
               step_db, restoring));
   expect_that((vga_after - vga_before) * restoring > 0, $sformatf(
               "vga_code moves to restore the level: %0d to %0d", vga_before, vga_after));
-  expect_that(restored_db <= band_db && restored_db >= -band_db, $sformatf(
-              "level restored within the dead band: %0.2f dB, band %0.2f dB", restored_db,
-              band_db));
+  expect_that(checked_level >= low && checked_level < high, $sformatf(
+              "mean |x| %0.2f after the step within the dead band %0.0f to %0.0f", checked_level,
+              low, high));
   expect_that(settled_at >= 0 && settled_at <= STEP_AGC_LIMIT, $sformatf(
               "gain settled within %0d cycles of the step (at %0d)", STEP_AGC_LIMIT, settled_at));
 
