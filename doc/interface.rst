@@ -1206,6 +1206,9 @@ branch references and the 12 speculative thresholds are:
    r(s,t)  = L[t] + ((h * L[s] + 64) >>> 7)         10 bits signed, s previous, t current
    th(s,t) = (r(s,t) + r(s,t+1)) >>> 1              t = 0, 1, 2
 
+The LR reset values (levels ±24 and ±72, alpha 64) put the outer references at ±108,
+inside the 8-bit range of ``y``.
+
 For lane k with previous decision ``s = d_{k-1}``, the decision is the number of
 thresholds ``th(s,0..2)`` that ``y_k`` exceeds strictly, so a sample equal to a threshold
 takes the lower level. The decision of lane 0 uses the last decision of the previous
@@ -1264,6 +1267,72 @@ look-ahead min-plus products of consecutive branch-metric matrices and
 prefix maps for the decisions; any association order gives the same integers. The MLSE
 runs continuously in the LR build and waits one block for its lookahead. Its latency, FFE
 output to decisions, is 12 cycles.
+
+Reliability threshold
+~~~~~~~~~~~~~~~~~~~~~
+
+The LR reset value of ``mlse_rel_thr`` is 20. An FEC that decodes erasures wants nearly
+every wrong symbol flagged and few right ones, so we took the smallest value that leaves at
+most 5 percent of the wrong symbols without a flag at both noise levels of the table below.
+At the noise of the LR symbol error rate tests it then flags 0.38 percent of the symbols
+and 98.6 percent of the wrong ones. A wrong symbol is one that differs from the transmitted
+symbol.
+
+The counts come from the ``ser_lr`` test of the 160-lane LR top-level testbench at a fixed
+phase, with the taps and levels of the LR test case, PRBS31 and no precoding, and with
+``+rel_thr`` setting the threshold. Every run at one noise level used the same seed, so its
+samples, decisions and wrong symbols are the same for every threshold and only the flags
+differ. At 2.75 codes rms, 10,000,000 symbols gave 959 wrong (9.6e-5); at 3.25 codes rms,
+4,000,000 symbols gave 4,166 wrong (1.04e-3).
+
+.. list-table:: Flags against ``mlse_rel_thr``
+   :header-rows: 1
+
+   * - ``mlse_rel_thr``
+     - flagged at 2.75 codes rms
+     - wrong without a flag, of 959
+     - flagged at 3.25 codes rms
+     - wrong without a flag, of 4,166
+   * - 8
+     - 0.039 %
+     - 169
+     - 0.27 %
+     - 1,261
+   * - 12
+     - 0.089 %
+     - 69
+     - 0.52 %
+     - 633
+   * - 16
+     - 0.19 %
+     - 25
+     - 0.91 %
+     - 293
+   * - 20
+     - 0.38 %
+     - 13
+     - 1.53 %
+     - 123
+   * - 24
+     - 0.73 %
+     - 7
+     - 2.51 %
+     - 59
+   * - 28
+     - 1.37 %
+     - 2
+     - 4.07 %
+     - 31
+   * - 32
+     - 2.46 %
+     - 2
+     - 6.32 %
+     - 12
+   * - 40
+     - 7.17 %
+     - 0
+     - 14.1 %
+     - 6
 
 Decode
 ------
@@ -2421,11 +2490,11 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
    * - 25
      - COEF
      - [7:0] L0, [15:8] L1, [23:16] L2, [31:24] L3, signed
-     - -96, -32, 32, 96
+     - -72, -24, 24, 72 / -96, -32, 32, 96
    * - 26
      - COEF
      - [7:0] mlse_rel_thr, [15:8] slicer_margin
-     - 8, 8
+     - 20, 8 / 8, 8
    * - 27
      - SHAPE
      - [4:0] ntaps, [12:8] main
