@@ -32,6 +32,7 @@ rtl/trim/stg_trim.sv
 rtl/trim/stg_trim_lanes.sv
 rtl/trim/stg_trim_track.sv
 rtl/trim/stg_trim_agc.sv
+rtl/trim/stg_trim_agc_gate.sv
 rtl/trim/stg_trim_offset.sv
 rtl/trim/stg_trim_rotate.sv
 rtl/adapt/stg_adapt.sv

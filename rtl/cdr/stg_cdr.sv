@@ -13,7 +13,9 @@ module stg_cdr
     output logic lock,
     output logic signed [FREQ_W-1:0] freq,
     output logic slip_late,
-    output logic slip_early
+    output logic slip_early,
+    output logic eye_valid,  // stage-3 input, for the AGC gate
+    output logic [EYE_COUNT_W-1:0] eye_closed
 );
 
   logic [ERR_W-1:0] eye_thr;
@@ -52,11 +54,14 @@ module stg_cdr
       .closed(closed)
   );
 
+  assign eye_valid = sum_valid;
+  assign eye_closed = closed;
+
   // LOOP INPUT
-  assign take  = sum_valid && !cdr_hold;
+  assign take = sum_valid && !cdr_hold;
   assign pd_in = take ? pd_sum : '0;
-  assign ctrl  = sum_tag ? sets.set1.ctrl : sets.set0.ctrl;
-  assign gear  = sum_tag ? sets.set1.gear : sets.set0.gear;
+  assign ctrl = sum_tag ? sets.set1.ctrl : sets.set0.ctrl;
+  assign gear = sum_tag ? sets.set1.gear : sets.set0.gear;
 
   // SLIPS AND ESCAPE
   stg_cdr_freq u_freq (

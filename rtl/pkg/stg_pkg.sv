@@ -84,6 +84,15 @@ package stg_pkg;
     return ffe_span(variant, lanes) + ffe_pipe(variant);
   endfunction
 
+  // AGC gate: m of block n meets the closed count of block n - 1 at the detector's stage-3 input
+  localparam int unsigned AGC_GATE_CLOSED = 4;
+  localparam int unsigned AGC_SHORT_SHIFT = 2;  // gated window outside TRACK, in log2 blocks
+  localparam int unsigned AGC_SKIP_MARGIN = 4;
+
+  function automatic int unsigned agc_gate_delay(variant_e variant, int unsigned lanes);
+    return lat_ffe(variant, lanes) + LAT_SLICER;
+  endfunction
+
   function automatic int unsigned lat_data(variant_e variant, int unsigned lanes);
     return LAT_IN + LAT_TRIM + lat_ffe(variant, lanes) +
         ((variant == VARIANT_LR) ? LAT_MLSE : LAT_SLICER) + LAT_DECODE;
@@ -145,6 +154,7 @@ package stg_pkg;
     logic ofs_track_en;
     logic [3:0] ofs_mu;
     logic agc_en;
+    logic agc_ungated;
     logic [3:0] agc_window;
     logic [7:0] agc_target;
     logic [7:0] agc_deadband;
@@ -416,6 +426,7 @@ package stg_pkg;
     ctrl.ofs_track_en = 1'b0;
     ctrl.ofs_mu = 4'd10;
     ctrl.agc_en = 1'b0;
+    ctrl.agc_ungated = 1'b0;
     ctrl.agc_window = 4'd6;
     ctrl.agc_target = 8'd24;
     ctrl.agc_deadband = 8'd2;

@@ -51,6 +51,7 @@ module stg_apb_shadow
       end
       5'(CTRL_AGC): begin
         data[0]     = value.agc_en;
+        data[1]     = value.agc_ungated;
         data[11:8]  = value.agc_window;
         data[23:16] = value.agc_target;
         data[31:24] = value.agc_deadband;
@@ -149,6 +150,7 @@ module stg_apb_shadow
       end
       5'(CTRL_AGC): begin
         result.agc_en       = data[0];
+        result.agc_ungated  = data[1];
         result.agc_window   = data[11:8];
         result.agc_target   = data[23:16];
         result.agc_deadband = data[31:24];

@@ -12,6 +12,8 @@ module stg_seq
     input  logic                       signal_detect,
     input  logic                       lock,
     output logic                       agc_run,
+    output logic                       agc_fast,
+    output logic                       agc_track,
     output logic                       adapt_run,
     output logic                       cdr_hold,
     output seq_state_e                 state,
@@ -220,6 +222,9 @@ module stg_seq
       default: ;
     endcase
   end
+
+  assign agc_fast  = state_q == SEQ_AGC;
+  assign agc_track = state_q == SEQ_TRACK;
 
   // EVENTS AND BRING-UP TIME
   always_ff @(posedge clk_dsp) begin

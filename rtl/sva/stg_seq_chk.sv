@@ -21,6 +21,8 @@ module stg_seq_chk
     input logic sw_abort,
     input logic adapt_run,
     input logic agc_run,
+    input logic agc_fast,
+    input logic agc_track,
     input logic cdr_hold
 );
 
@@ -166,6 +168,12 @@ module stg_seq_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
       cdr_hold |-> state_q == SEQ_WAIT_SIGNAL && !agc_run);
 
+  // The AGC's TRACK band and long windows apply in TRACK only, where its steps are allowed
+  a_agc_track :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      agc_track == (state_q == SEQ_TRACK) && agc_fast == (state_q == SEQ_AGC) &&
+      (!agc_track || agc_run) && (!agc_fast || agc_run));
+
 endmodule
 
 bind stg_seq stg_seq_chk u_chk (
@@ -188,5 +196,7 @@ bind stg_seq stg_seq_chk u_chk (
     .sw_abort(seq.sw_abort),
     .adapt_run(adapt_run),
     .agc_run(agc_run),
+    .agc_fast(agc_fast),
+    .agc_track(agc_track),
     .cdr_hold(cdr_hold)
 );

@@ -2,26 +2,35 @@
 module stg_trim_chk
   import stg_pkg::*;
 #(
-    parameter  int unsigned LANES   = 160,
-    localparam int unsigned SLICE_W = $clog2(SLICES)
+    parameter  int unsigned LANES      = 160,
+    parameter  int unsigned GATE_DELAY = 8,
+    localparam int unsigned SLICE_W    = $clog2(SLICES)
 ) (
-    input logic                              clk_dsp,
-    input logic                              rst_dsp_n,
-    input logic                              in_valid,
-    input logic                              in_tag,
-    input logic [  LANES-1:0][    ADC_W-1:0] in_data,
-    input logic [SLICE_W-1:0]                in_slice,
-    input set_t                              set0,
-    input set_t                              set1,
-    input logic                              agc_run,
-    input logic                              out_valid,
-    input logic                              out_tag,
-    input logic [  LANES-1:0][ SAMPLE_W-1:0] out_data,
-    input logic [  VGA_W-1:0]                vga_code,
-    input logic                              signal_detect,
-    input logic [ SLICES-1:0][    OFS_W-1:0] offset,
-    input logic [ SLICES-1:0][OFS_ACC_W-1:0] accumulator,
-    input logic                              window_last
+    input logic                                  clk_dsp,
+    input logic                                  rst_dsp_n,
+    input logic                                  in_valid,
+    input logic                                  in_tag,
+    input logic [      LANES-1:0][    ADC_W-1:0] in_data,
+    input logic [    SLICE_W-1:0]                in_slice,
+    input set_t                                  set0,
+    input set_t                                  set1,
+    input logic                                  agc_run,
+    input logic                                  agc_fast,
+    input logic                                  agc_track,
+    input logic                                  eye_valid,
+    input logic [EYE_COUNT_W-1:0]                eye_closed,
+    input logic                                  out_valid,
+    input logic                                  out_tag,
+    input logic [      LANES-1:0][ SAMPLE_W-1:0] out_data,
+    input logic [      VGA_W-1:0]                vga_code,
+    input logic                                  signal_detect,
+    input logic [     SLICES-1:0][    OFS_W-1:0] offset,
+    input logic [     SLICES-1:0][OFS_ACC_W-1:0] accumulator,
+    input logic                                  window_last,
+    input logic                                  gate_tag,
+    input logic                                  gate_enter,
+    input logic                                  gated_end,
+    input logic                                  converging_now
 );
 
   localparam int unsigned AGC_LANES = 16;
@@ -244,26 +253,181 @@ module stg_trim_chk
   a_window_end :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) window_last == window_end);
 
-  // GAIN AND SIGNAL DETECT
-  int               upper;
-  int               lower;
-  logic             gain_down;
-  logic             gain_up;
+  // SIGNAL DETECT
   logic             detect_on;
   logic             detect_off;
   logic [VGA_W-1:0] vga_below;
   logic [VGA_W-1:0] vga_above;
 
-  assign upper = int'(out_set.ctrl.agc_target) + int'(out_set.ctrl.agc_deadband);
-  assign lower = int'(out_set.ctrl.agc_target) - int'(out_set.ctrl.agc_deadband);
-  assign gain_down = window_end && out_set.ctrl.agc_en && agc_run && window_mean > upper;
-  assign gain_up = window_end && out_set.ctrl.agc_en && agc_run && window_mean < lower;
-  assign vga_below = (vga_code == '0) ? vga_code : vga_code - 1'b1;
-  assign vga_above = (vga_code == '1) ? vga_code : vga_code + 1'b1;
+  assign vga_below  = (vga_code == '0) ? vga_code : vga_code - 1'b1;
+  assign vga_above  = (vga_code == '1) ? vga_code : vga_code + 1'b1;
 
   // Set takes priority when both thresholds are met
-  assign detect_on = window_end && window_mean >= int'(out_set.ctrl.sd_assert);
+  assign detect_on  = window_end && window_mean >= int'(out_set.ctrl.sd_assert);
   assign detect_off = window_end && window_mean < int'(out_set.ctrl.sd_deassert) && !detect_on;
+
+  // AGC GATE
+  // The model delays the block's magnitude to the detector's stage-3 input and applies the gate
+  int     delay_magnitude[GATE_DELAY];
+  logic   delay_valid    [GATE_DELAY];
+  logic   delay_tag      [GATE_DELAY];
+  int     late_magnitude;
+  logic   late_valid;
+  logic   late_tag;
+  set_t   gate_set;
+  int     skip;
+  logic   enter;
+  int     gated_log;
+  int     gated_count;
+  longint gated_sum;
+  logic   gated_last;
+  logic   gated_full;
+  int     gated_mean;
+
+  assign late_magnitude = delay_magnitude[GATE_DELAY-1];
+  assign late_valid = delay_valid[GATE_DELAY-1];
+  assign late_tag = delay_tag[GATE_DELAY-1];
+  assign gate_set = late_tag ? set1 : set0;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      for (int stage = 0; stage < GATE_DELAY; stage++) begin
+        delay_magnitude[stage] <= 0;
+        delay_valid[stage]     <= 1'b0;
+        delay_tag[stage]       <= 1'b0;
+      end
+    end else begin
+      delay_magnitude[0] <= block_magnitude;
+      delay_valid[0]     <= out_valid;
+      delay_tag[0]       <= out_tag;
+      for (int stage = 1; stage < GATE_DELAY; stage++) begin
+        delay_magnitude[stage] <= delay_magnitude[stage-1];
+        delay_valid[stage]     <= delay_valid[stage-1];
+        delay_tag[stage]       <= delay_tag[stage-1];
+      end
+    end
+  end
+
+  assign enter = late_valid && eye_valid && int'(eye_closed) < AGC_GATE_CLOSED &&
+      late_magnitude > 16 * int'(gate_set.ctrl.sd_deassert) && !gate_set.ctrl.agc_ungated &&
+      skip == 0;
+  assign gated_log = !agc_fast ? int'(gate_set.ctrl.agc_window) :
+      ((int'(gate_set.ctrl.agc_window) > AGC_SHORT_SHIFT) ?
+       int'(gate_set.ctrl.agc_window) - AGC_SHORT_SHIFT : 0);
+  assign gated_last = enter && gated_count >= (1 << gated_log) - 1;
+  assign gated_full = gated_count == (1 << gated_log) - 1;
+  assign gated_mean = mean_of(gated_sum + longint'(late_magnitude), gated_log);
+
+  // AGC DECISIONS
+  logic converging;
+  logic track_last;
+  logic ended;
+  int   idle_windows;
+  int   gate_band;
+  int   window_band;
+  logic gated_judge;
+  logic window_judge;
+  logic window_ended;
+  logic window_signal;
+  logic idle_step;
+  logic gain_down;
+  logic gain_up;
+  logic step;
+  logic restart;
+
+  assign gate_band = (agc_track && !converging) ? 2 * int'(gate_set.ctrl.agc_deadband) :
+      int'(gate_set.ctrl.agc_deadband);
+  assign window_band = (agc_track && !converging) ? 2 * int'(out_set.ctrl.agc_deadband) :
+      int'(out_set.ctrl.agc_deadband);
+  assign gated_judge = gated_last && gated_full && gate_set.ctrl.agc_en && agc_run;
+  assign window_signal = window_mean >= int'(out_set.ctrl.sd_deassert);
+  assign window_judge = window_end && !gated_last && window_signal && out_set.ctrl.agc_en &&
+      agc_run;
+  assign window_ended = ended || gated_last;
+
+  always_comb begin
+    int target;
+    gain_down = 1'b0;
+    gain_up   = 1'b0;
+    idle_step = 1'b0;
+    target    = int'(out_set.ctrl.agc_target);
+    if (gated_judge) begin
+      gain_down = gated_mean > int'(gate_set.ctrl.agc_target) + gate_band;
+      gain_up   = gated_mean < int'(gate_set.ctrl.agc_target) - gate_band;
+    end else if (window_judge && out_set.ctrl.agc_ungated) begin
+      gain_down = window_mean > target + int'(out_set.ctrl.agc_deadband);
+      gain_up   = window_mean < target - int'(out_set.ctrl.agc_deadband);
+    end else if (window_judge) begin
+      if (window_mean > target + window_band) begin
+        gain_down = 1'b1;
+      end else if (window_mean + window_mean / 8 + window_band < target) begin
+        gain_up = 1'b1;
+      end else if (!window_ended && idle_windows == 3) begin
+        gain_down = window_mean > target + int'(out_set.ctrl.agc_deadband);
+        gain_up   = window_mean < target - int'(out_set.ctrl.agc_deadband);
+        idle_step = gain_down || gain_up;
+      end
+    end
+  end
+
+  assign step    = gain_down || gain_up;
+  assign restart = (step && !idle_step) || (signal_detect && detect_off);
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      gated_count  <= 0;
+      gated_sum    <= 0;
+      converging   <= 1'b1;
+      skip         <= 0;
+      ended        <= 1'b0;
+      track_last   <= 1'b0;
+      idle_windows <= 0;
+    end else begin
+      if (restart || gated_last || gate_set.ctrl.agc_ungated) begin
+        gated_count <= 0;
+        gated_sum   <= 0;
+      end else if (enter) begin
+        gated_count <= gated_count + 1;
+        gated_sum   <= gated_sum + longint'(late_magnitude);
+      end
+      track_last <= agc_track;
+      if (step) converging <= 1'b1;
+      else if (gated_judge || (agc_track && !track_last)) converging <= 1'b0;
+      if (step) skip <= GATE_DELAY + AGC_SKIP_MARGIN;
+      else if (skip > 0) skip <= skip - 1;
+      if (window_end) begin
+        ended <= 1'b0;
+        if (window_ended) idle_windows <= 0;
+        else if (idle_windows < 3) idle_windows <= idle_windows + 1;
+      end else if (gated_last) begin
+        ended <= 1'b1;
+      end
+    end
+  end
+
+  a_gate_tag :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) gate_tag == late_tag);
+
+  a_gate_enter :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) gate_enter == enter);
+
+  a_gated_end :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) gated_end == gated_last);
+
+  a_gated_count_bound :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) gated_count < (1 << 15));
+
+  // A window that outgrew its length never steps the gain
+  a_gated_long_no_step :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    gated_last && !gated_full |-> !gain_down && !gain_up);
+
+  // TRACK starts with the wide band unless its first cycle steps
+  a_converging :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) converging_now == converging);
+
+  a_skip_no_entry :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) skip > 0 |-> !gate_enter);
 
   logic             gain_down_last;
   logic             gain_up_last;
@@ -320,23 +484,32 @@ module stg_trim_chk
 endmodule
 
 bind stg_trim stg_trim_chk #(
-    .LANES(LANES)
+    .LANES     (LANES),
+    .GATE_DELAY(agc_gate_delay(VARIANT, LANES))
 ) u_trim_chk (
-    .clk_dsp      (clk_dsp),
-    .rst_dsp_n    (rst_dsp_n),
-    .in_valid     (in_blk.valid),
-    .in_tag       (in_blk.tag),
-    .in_data      (in_blk.data),
-    .in_slice     (in_slice),
-    .set0         (sets.set0),
-    .set1         (sets.set1),
-    .agc_run      (agc_run),
-    .out_valid    (out_blk.valid),
-    .out_tag      (out_blk.tag),
-    .out_data     (out_blk.data),
-    .vga_code     (vga_code),
-    .signal_detect(signal_detect),
-    .offset       (offset),
-    .accumulator  (u_track.u_offset.accumulator),
-    .window_last  (u_track.u_agc.window_last)
+    .clk_dsp       (clk_dsp),
+    .rst_dsp_n     (rst_dsp_n),
+    .in_valid      (in_blk.valid),
+    .in_tag        (in_blk.tag),
+    .in_data       (in_blk.data),
+    .in_slice      (in_slice),
+    .set0          (sets.set0),
+    .set1          (sets.set1),
+    .agc_run       (agc_run),
+    .agc_fast      (agc_fast),
+    .agc_track     (agc_track),
+    .eye_valid     (eye_valid),
+    .eye_closed    (eye_closed),
+    .out_valid     (out_blk.valid),
+    .out_tag       (out_blk.tag),
+    .out_data      (out_blk.data),
+    .vga_code      (vga_code),
+    .signal_detect (signal_detect),
+    .offset        (offset),
+    .accumulator   (u_track.u_offset.accumulator),
+    .window_last   (u_track.u_agc.window_last),
+    .gate_tag      (u_track.u_agc.gate_tag),
+    .gate_enter    (u_track.u_agc.u_gate.enter),
+    .gated_end     (u_track.u_agc.gated_end),
+    .converging_now(u_track.u_agc.converging)
 );

@@ -64,38 +64,42 @@ module stg_pam4rx_core
       .WIDTH(SYM_W)
   ) bits_blk ();
 
-  logic                                    in_tag;  // testbench observation point
-  logic                                    flip;  // testbench observation point
-  logic        [           4:0]            in_slice;
-  logic        [      CMDS-1:0]            cmd_pulse;
-  status_t                                 status;
-  logic        [DSP_EVENTS-1:0]            event_pulse;
-  logic                                    hist_rd_req;
-  logic        [           8:0]            hist_rd_addr;
-  logic                                    hist_rd_valid;
-  logic        [          15:0]            hist_rd_data;
-  logic                                    signal_detect;
-  logic                                    lock;
-  logic signed [    FREQ_W-1:0]            freq;
-  logic                                    slip_late;
-  logic                                    slip_early;
-  logic        [    SLICES-1:0][OFS_W-1:0] offset;
+  logic                                     in_tag;  // testbench observation point
+  logic                                     flip;  // testbench observation point
+  logic        [            4:0]            in_slice;
+  logic        [       CMDS-1:0]            cmd_pulse;
+  status_t                                  status;
+  logic        [ DSP_EVENTS-1:0]            event_pulse;
+  logic                                     hist_rd_req;
+  logic        [            8:0]            hist_rd_addr;
+  logic                                     hist_rd_valid;
+  logic        [           15:0]            hist_rd_data;
+  logic                                     signal_detect;
+  logic                                     lock;
+  logic signed [     FREQ_W-1:0]            freq;
+  logic                                     slip_late;
+  logic                                     slip_early;
+  logic        [     SLICES-1:0][OFS_W-1:0] offset;
 
-  logic        [PRBS_ERR_W-1:0]            prbs_errors;
-  logic        [PRBS_ERR_W-1:0]            prbs_bits_hi;
-  logic                                    prbs_sync;
-  logic        [ SNR_SUM_W-1:0]            snr_signal;
-  logic        [ SNR_SUM_W-1:0]            snr_error;
-  logic                                    prbs_event;
-  logic                                    hist_full_event;
+  logic        [ PRBS_ERR_W-1:0]            prbs_errors;
+  logic        [ PRBS_ERR_W-1:0]            prbs_bits_hi;
+  logic                                     prbs_sync;
+  logic        [  SNR_SUM_W-1:0]            snr_signal;
+  logic        [  SNR_SUM_W-1:0]            snr_error;
+  logic                                     prbs_event;
+  logic                                     hist_full_event;
 
-  logic                                    agc_run;
-  logic                                    adapt_run;
-  logic                                    cdr_hold;
-  seq_state_e                              seq_state;
-  logic                                    bringup_done;
-  logic                                    bringup_fail;
-  logic        [ BRINGUP_W-1:0]            bringup_cycles;
+  logic                                     agc_run;
+  logic                                     agc_fast;
+  logic                                     agc_track;
+  logic                                     eye_valid;
+  logic        [EYE_COUNT_W-1:0]            eye_closed;
+  logic                                     adapt_run;
+  logic                                     cdr_hold;
+  seq_state_e                               seq_state;
+  logic                                     bringup_done;
+  logic                                     bringup_fail;
+  logic        [  BRINGUP_W-1:0]            bringup_cycles;
 
   // CONFIGURATION PLANE
   stg_apb_regs #(
@@ -149,6 +153,8 @@ module stg_pam4rx_core
       .signal_detect (signal_detect),
       .lock          (lock),
       .agc_run       (agc_run),
+      .agc_fast      (agc_fast),
+      .agc_track     (agc_track),
       .adapt_run     (adapt_run),
       .cdr_hold      (cdr_hold),
       .state         (seq_state),
@@ -200,7 +206,8 @@ module stg_pam4rx_core
 
   // DATAPATH
   stg_trim #(
-      .LANES(LANES)
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
   ) u_trim (
       .clk_dsp      (clk_dsp),
       .rst_dsp_n    (rst_dsp_n),
@@ -208,6 +215,10 @@ module stg_pam4rx_core
       .in_slice     (in_slice),
       .sets         (sets.stage),
       .agc_run      (agc_run),
+      .agc_fast     (agc_fast),
+      .agc_track    (agc_track),
+      .eye_valid    (eye_valid),
+      .eye_closed   (eye_closed),
       .out_blk      (trim_blk.src),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
@@ -247,7 +258,9 @@ module stg_pam4rx_core
       .lock      (lock),
       .freq      (freq),
       .slip_late (slip_late),
-      .slip_early(slip_early)
+      .slip_early(slip_early),
+      .eye_valid (eye_valid),
+      .eye_closed(eye_closed)
   );
 
   // ADAPTATION

@@ -3,18 +3,23 @@ module stg_trim
   import stg_pkg::*;
 #(
     parameter  int unsigned LANES   = 160,
+    parameter  variant_e    VARIANT = VARIANT_LR,
     localparam int unsigned SLICE_W = $clog2(SLICES)
 ) (
-    input  logic                                     clk_dsp,
-    input  logic                                     rst_dsp_n,
-           stg_blk_if.dst                            in_blk,
-    input  logic            [SLICE_W-1:0]            in_slice,
-           stg_set_if.stage                          sets,
-    input  logic                                     agc_run,        // gain steps allowed
-           stg_blk_if.src                            out_blk,
-    output logic            [  VGA_W-1:0]            vga_code,
-    output logic                                     signal_detect,
-    output logic            [ SLICES-1:0][OFS_W-1:0] offset
+    input  logic                                         clk_dsp,
+    input  logic                                         rst_dsp_n,
+           stg_blk_if.dst                                in_blk,
+    input  logic            [    SLICE_W-1:0]            in_slice,
+           stg_set_if.stage                              sets,
+    input  logic                                         agc_run,        // gain steps allowed
+    input  logic                                         agc_fast,       // 1 in the AGC state
+    input  logic                                         agc_track,      // 1 in TRACK
+    input  logic                                         eye_valid,      // detector stage-3 input
+    input  logic            [EYE_COUNT_W-1:0]            eye_closed,
+           stg_blk_if.src                                out_blk,
+    output logic            [      VGA_W-1:0]            vga_code,
+    output logic                                         signal_detect,
+    output logic            [     SLICES-1:0][OFS_W-1:0] offset
 );
 
   localparam int unsigned TABLE_LANES = (LANES < SLICES) ? LANES : SLICES;
@@ -26,7 +31,8 @@ module stg_trim
 
   // TABLES, STATISTICS AND TRACKING
   stg_trim_track #(
-      .LANES(LANES)
+      .LANES     (LANES),
+      .GATE_DELAY(agc_gate_delay(VARIANT, LANES))
   ) u_track (
       .clk_dsp      (clk_dsp),
       .rst_dsp_n    (rst_dsp_n),
@@ -35,6 +41,10 @@ module stg_trim
       .in_slice     (in_slice),
       .sets         (sets),
       .agc_run      (agc_run),
+      .agc_fast     (agc_fast),
+      .agc_track    (agc_track),
+      .eye_valid    (eye_valid),
+      .eye_closed   (eye_closed),
       .trimmed      (trimmed),
       .stage_gain   (stage_gain),
       .stage_offset (stage_offset),

@@ -3,6 +3,7 @@ module stg_trim_track
   import stg_pkg::*;
 #(
     parameter  int unsigned LANES       = 160,
+    parameter  int unsigned GATE_DELAY  = 8,
     localparam int unsigned SLICE_W     = $clog2(SLICES),
     localparam int unsigned TABLE_LANES = (LANES < SLICES) ? LANES : SLICES
 ) (
@@ -13,6 +14,10 @@ module stg_trim_track
     input logic [SLICE_W-1:0] in_slice,
     stg_set_if.stage sets,
     input logic agc_run,  // gain steps allowed
+    input logic agc_fast,
+    input logic agc_track,
+    input logic eye_valid,
+    input logic [EYE_COUNT_W-1:0] eye_closed,
     input logic [LANES-1:0][SAMPLE_W-1:0] trimmed,
     output logic [TABLE_LANES-1:0][GAIN_W-1:0] stage_gain,  // entry of lane k is k mod 32
     output logic [TABLE_LANES-1:0][OFS_W-1:0] stage_offset,
@@ -157,18 +162,20 @@ module stg_trim_track
 
   // AGC AND SIGNAL DETECT
   stg_trim_agc #(
-      .AGC_LANES(AGC_LANES)
+      .AGC_LANES (AGC_LANES),
+      .GATE_DELAY(GATE_DELAY)
   ) u_agc (
       .clk_dsp      (clk_dsp),
       .rst_dsp_n    (rst_dsp_n),
+      .sets         (sets),
       .magnitude    (out_magnitude),
-      .agc_en       (out_set.ctrl.agc_en),
+      .mag_valid    (out_valid),
+      .mag_tag      (out_tag),
       .agc_run      (agc_run),
-      .agc_window   (out_set.ctrl.agc_window),
-      .agc_target   (out_set.ctrl.agc_target),
-      .agc_deadband (out_set.ctrl.agc_deadband),
-      .sd_assert    (out_set.ctrl.sd_assert),
-      .sd_deassert  (out_set.ctrl.sd_deassert),
+      .agc_fast     (agc_fast),
+      .agc_track    (agc_track),
+      .eye_valid    (eye_valid),
+      .eye_closed   (eye_closed),
       .vga_code     (vga_code),
       .signal_detect(signal_detect)
   );
