@@ -215,6 +215,8 @@
 #define STG_CTRL_OFS_MU_MASK            0x00000F00u
 #define STG_CTRL_AGC_EN_SHIFT           0u
 #define STG_CTRL_AGC_EN_MASK            0x00000001u
+#define STG_CTRL_AGC_UNGATED_SHIFT      1u
+#define STG_CTRL_AGC_UNGATED_MASK       0x00000002u
 #define STG_CTRL_AGC_WINDOW_SHIFT       8u
 #define STG_CTRL_AGC_WINDOW_MASK        0x00000F00u
 #define STG_CTRL_AGC_TARGET_SHIFT       16u
