@@ -25,6 +25,8 @@ module stg_cdr_tb;
   logic bench_tag = 1'b0;
   logic cdr_hold = 1'b0;
   logic agc_run = 1'b1;
+  logic agc_fast = 1'b0;
+  logic agc_track = 1'b0;
 
   stg_set_if sets ();
   assign sets.set0 = set0;
@@ -57,6 +59,8 @@ module stg_cdr_tb;
   logic signed [FREQ_W-1:0] freq;
   logic slip_late;
   logic slip_early;
+  logic eye_valid;
+  logic [EYE_COUNT_W-1:0] eye_closed;
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -73,7 +77,8 @@ module stg_cdr_tb;
   end
 
   stg_trim #(
-      .LANES(LANES)
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
   ) u_trim (
       .clk_dsp      (clk_dsp),
       .rst_dsp_n    (rst_dsp_n),
@@ -81,6 +86,10 @@ module stg_cdr_tb;
       .in_slice     (in_slice),
       .sets         (sets.stage),
       .agc_run      (agc_run),
+      .agc_fast     (agc_fast),
+      .agc_track    (agc_track),
+      .eye_valid    (eye_valid),
+      .eye_closed   (eye_closed),
       .out_blk      (trim_blk.src),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
@@ -120,7 +129,9 @@ module stg_cdr_tb;
       .lock      (lock),
       .freq      (freq),
       .slip_late (slip_late),
-      .slip_early(slip_early)
+      .slip_early(slip_early),
+      .eye_valid (eye_valid),
+      .eye_closed(eye_closed)
   );
 
   // ENVIRONMENT
@@ -1100,6 +1111,102 @@ module stg_cdr_tb;
     mean = real'(total) / real'(blocks * EYE_LANES);
   endtask
 
+
+  // AGC OVER A BRING-UP
+  // The sequencer's AGC state, ACQUIRE with the gain held, a wait for the FFE and MLSE phases,
+  // and 2^15 cycles of TRACK. +channel_gain_db stands in for the code the AGC comes from.
+  localparam int AGC_STATE_CYCLES = 2048;
+  localparam int TRACK_HOLD_CYCLES = 1 << 15;
+  localparam int T_FFE_WAIT = 16384;
+
+  int vga_steps = 0;
+  logic [VGA_W-1:0] vga_seen;
+
+  always @(posedge clk_dsp) begin
+    if (rst_dsp_n && vga_code != vga_seen) vga_steps++;
+    vga_seen <= vga_code;
+  end
+
+  function automatic set_t agc_set();
+    set_t set = taps_set(1'b0);
+    int   value;
+    set.ctrl.agc_en = 1'b1;
+    set.ctrl.agc_target = (VARIANT == VARIANT_LR) ? 8'd22 : 8'd25;
+    if ($value$plusargs("agc_target=%d", value)) set.ctrl.agc_target = 8'(value);
+    if ($value$plusargs("agc_ungated=%d", value)) set.ctrl.agc_ungated = 1'(value);
+    return set;
+  endfunction
+
+  task automatic test_agc_bringup();
+    /*verilator no_inline_task*/
+    set_t acquisition = agc_set();
+    set_t tracking = agc_set();
+    int start_code = 0;
+    real ppm = 0.0;
+    real step_db = 0.0;
+    longint lock_time;
+    int vga_acquire;
+    int track_steps;
+    real eye_mean;
+    void'($value$plusargs("start_code=%d", start_code));
+    void'($value$plusargs("ppm=%f", ppm));
+    void'($value$plusargs("level_step_db=%f", step_db));
+    tracking.gear = gear_trk_default();
+    sj_ui = 0.1;
+    agc_run = 1'b0;
+    agc_track = 1'b0;
+    start_loop(start_code, ppm, acquisition);
+
+    vga_steps = 0;
+    agc_fast = 1'b1;
+    agc_run = 1'b1;
+    wait_cycles(AGC_STATE_CYCLES);
+    agc_run = 1'b0;
+    agc_fast = 1'b0;
+    $display("agc_bringup: AGC state from code 32 ended at %0d after %0d steps", vga_code,
+             vga_steps);
+    wait_lock(T_ACQ, lock_time);
+    vga_acquire = int'(vga_code);
+    expect_that(lock_time >= 0, $sformatf(
+                "agc_bringup: lock within %0d cycles at vga_code %0d", T_ACQ, vga_acquire));
+    if (lock_time < 0) return;
+
+    flip_to(tracking);
+    wait_cycles(T_FFE_WAIT);
+    vga_steps = 0;
+    agc_track = 1'b1;
+    agc_run = 1'b1;
+    wait_cycles(TRACK_HOLD_CYCLES);
+    track_steps = vga_steps;
+    measure_magnitude(2048, 128, eye_mean);
+    $display("agc_bringup: lock after %0d cycles at vga_code %0d, %0d steps in TRACK, eye mean %0.2f",
+             lock_time, vga_acquire, track_steps, eye_mean);
+    expect_that(track_steps == 0, $sformatf(
+                "agc_bringup: no gain step in %0d cycles of TRACK (%0d)", TRACK_HOLD_CYCLES,
+                track_steps));
+    expect_that(lock, "agc_bringup: lock held through TRACK");
+
+    // A level step in TRACK must be followed back into the dead band
+    if (step_db != 0.0) begin
+      int vga_before = int'(vga_code);
+      int moved;
+      int expected = int'(-step_db / VGA_STEP_DB);
+      channel.amplitude *= 10.0 ** (step_db / 20.0);
+      wait_cycles(TRACK_HOLD_CYCLES / 2);
+      moved = int'(vga_code) - vga_before;
+      measure_magnitude(2048, 128, eye_mean);
+      $display("agc_bringup: level step %0.1f dB moved vga_code by %0d, eye mean %0.2f", step_db,
+               moved, eye_mean);
+      expect_that(moved * expected > 0 && moved * moved >= (expected * expected) / 4, $sformatf(
+                  "agc_bringup: a level step of %0.1f dB moves vga_code toward %0d (moved %0d)",
+                  step_db, expected, moved));
+      expect_that(eye_mean >= real'(acquisition.ctrl.agc_target) - 2.0 * real'(acquisition.ctrl.agc_deadband) - 1.0
+                  && eye_mean <= real'(acquisition.ctrl.agc_target) + 2.0 * real'(acquisition.ctrl.agc_deadband) + 1.0,
+                  $sformatf("agc_bringup: eye mean %0.2f back within the TRACK band after the step",
+                            eye_mean));
+    end
+  endtask
+
   // Mean AGC measure against the phase code, and its mean over the UI, at the reset gain. A
   // study of the gain that the AGC sets while the phase drifts; it prints only.
   task automatic magnitude_sweep();
@@ -1236,6 +1343,7 @@ module stg_cdr_tb;
         sweep(1'b1, 200);
       end
       "magnitude_sweep": magnitude_sweep();
+      "agc_bringup": test_agc_bringup();
       "acquire_0ppm": test_acquire(0.0);
       "acquire_p200ppm": test_acquire(200.0);
       "acquire_m200ppm": test_acquire(-200.0);

@@ -16,6 +16,10 @@ module stg_trim_tb;
   logic rst_dsp_n = 1'b0;
   logic [4:0] in_slice = '0;
   logic agc_run = 1'b0;
+  logic agc_fast = 1'b0;
+  logic agc_track = 1'b0;
+  logic eye_valid = 1'b0;
+  logic [EYE_COUNT_W-1:0] eye_closed = '0;
   logic [VGA_W-1:0] vga_code;
   logic signal_detect;
   logic [SLICES-1:0][OFS_W-1:0] offset;
@@ -39,6 +43,10 @@ module stg_trim_tb;
       .in_slice     (in_slice),
       .sets         (sets.stage),
       .agc_run      (agc_run),
+      .agc_fast     (agc_fast),
+      .agc_track    (agc_track),
+      .eye_valid    (eye_valid),
+      .eye_closed   (eye_closed),
       .out_blk      (out_blk.src),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
@@ -54,6 +62,7 @@ module stg_trim_tb;
   int amplitude = 0;  // peak ADC code of the random data
   int bias = 0;  // DC offset added to every sample
   int valid_percent = 100;
+  int closed_low_percent = 50;  // share of detector blocks that read an open eye
 
   // ACTIVITY SEEN
   // The checker does the arithmetic; these counts make sure the run exercised it.
@@ -62,6 +71,8 @@ module stg_trim_tb;
   longint detect_rises = 0;
   longint detect_falls = 0;
   longint offset_moves = 0;
+  longint gated_judges = 0;
+  longint idle_steps = 0;
   logic [VGA_W-1:0] vga_last;
   logic detect_last;
   logic [SLICES-1:0][OFS_W-1:0] offset_last;
@@ -73,6 +84,9 @@ module stg_trim_tb;
       if (signal_detect === 1'b1 && detect_last === 1'b0) detect_rises++;
       if (signal_detect === 1'b0 && detect_last === 1'b1) detect_falls++;
       if (offset !== offset_last) offset_moves++;
+      if (u_dut.u_track.u_agc.gated_judge === 1'b1) gated_judges++;
+      if (u_dut.u_track.u_agc.idle_step === 1'b1 && u_dut.u_track.u_agc.agc_run === 1'b1)
+        idle_steps++;
     end
     vga_last <= vga_code;
     detect_last <= signal_detect;
@@ -85,6 +99,9 @@ module stg_trim_tb;
     in_blk.tag <= sets.work_tag;
     in_slice <= in_slice + 5'(LANES);
     agc_run <= ($urandom_range(7) != 0);
+    eye_valid <= ($urandom_range(9) != 0);
+    eye_closed <= EYE_COUNT_W'((closed_low_percent > $urandom_range(99)) ?
+                               $urandom_range(0, 3) : $urandom_range(0, 16));
     for (int lane = 0; lane < LANES; lane++) begin
       int sample;
       sample = bias + int'($urandom_range(2 * amplitude)) - amplitude;
@@ -103,6 +120,7 @@ module stg_trim_tb;
     ctrl.ofs_track_en = ($urandom_range(3) != 0);
     ctrl.ofs_mu = 4'($urandom_range(4, 14));
     ctrl.agc_en = ($urandom_range(3) != 0);
+    ctrl.agc_ungated = ($urandom_range(4) == 0);
     ctrl.agc_window = 4'($urandom_range(0, 3));
     ctrl.agc_target = 8'($urandom_range(4, 40));
     ctrl.agc_deadband = 8'($urandom_range(0, 4));
@@ -131,11 +149,18 @@ module stg_trim_tb;
     amplitude = $urandom_range(0, 63);
     bias = $urandom_range(0, 16) - 8;
     valid_percent = ($urandom_range(3) == 0) ? $urandom_range(0, 100) : 100;
+    closed_low_percent = ($urandom_range(3) == 0) ? 0 : $urandom_range(20, 100);
     pulse_reset();
     repeat ($urandom_range(2, 6)) begin
       wait_cycles($urandom_range(20, 400));
       @(negedge clk_dsp);
       sets.work_tag = !sets.work_tag;
+      // Sequencer states: the AGC state, TRACK, or any other
+      case ($urandom_range(2))
+        0: {agc_fast, agc_track} = 2'b10;
+        1: {agc_fast, agc_track} = 2'b01;
+        default: {agc_fast, agc_track} = 2'b00;
+      endcase
       if ($urandom_range(3) == 0) amplitude = $urandom_range(0, 63);
     end
   endtask
@@ -160,10 +185,11 @@ module stg_trim_tb;
     endcase
     wait_cycles(8);
 
-    $display("valid outputs %0d, vga_code moves %0d, signal detect rises %0d and falls %0d, offset moves %0d",
-             valid_outputs, vga_moves, detect_rises, detect_falls, offset_moves);
+    $display("valid outputs %0d, vga_code moves %0d, signal detect rises %0d and falls %0d, offset moves %0d, gated windows judged %0d, idle steps %0d",
+             valid_outputs, vga_moves, detect_rises, detect_falls, offset_moves, gated_judges,
+             idle_steps);
     passed = valid_outputs > 0 && vga_moves > 0 && detect_rises > 0 && detect_falls > 0 &&
-        offset_moves > 0;
+        offset_moves > 0 && gated_judges > 0 && idle_steps > 0;
     if (passed) begin
       $display("TEST %s PASSED", test_name);
       $finish;
