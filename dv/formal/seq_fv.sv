@@ -34,6 +34,8 @@ module seq_fv
   logic                       hist_rd_req;
   logic       [          8:0] hist_rd_addr;
   logic                       agc_run;
+  logic                       agc_fast;
+  logic                       agc_track;
   logic                       adapt_run;
   logic                       cdr_hold;
   seq_state_e                 state;
@@ -86,6 +88,8 @@ module seq_fv
       .signal_detect(signal_detect),
       .lock(lock),
       .agc_run(agc_run),
+      .agc_fast(agc_fast),
+      .agc_track(agc_track),
       .adapt_run(adapt_run),
       .cdr_hold(cdr_hold),
       .state(state),
