@@ -132,7 +132,8 @@ Both tops have the same ports except ``rx_reliability``, which only the LR top h
      - out
      - 6
      - clk_dsp
-     - 32; VGA gain code, a larger code is more gain
+     - 32; VGA gain code, a larger code is more gain. The front end must apply a new code
+       to the block captured on the edge after the change at the latest (see `AGC`_)
    * - ``ctle_code``
      - out
      - 4
@@ -1145,21 +1146,12 @@ the sign moves an offset that sits inside the inner eye.
 
 The AGC and signal detect share one magnitude measure. Each cycle, ``m`` is the sum of
 ``|x_t|`` over lanes 0 to 15 of the trimmed block (0 for an invalid block, ``|-128|`` =
-128). A window is ``2^agc_window`` cycles long, counted by a window counter that restarts
-at the end of each window; ``agc_window`` is read from the set of the block at the end of
-the window. At the end of the window ``mean = min(255, M >> (agc_window + 4))``, where M
-is the sum of ``m`` over the window. Then:
-
-* if ``agc_en`` of the window's set is 1 and the input ``agc_run`` is 1 on the cycle the
-  window ends: ``vga_code`` decreases by one if ``mean > agc_target + agc_deadband`` and
-  increases by one if ``mean < agc_target - agc_deadband``, saturating at 0 and 63;
-* signal detect is set if ``mean >= sd_assert`` and cleared if ``mean < sd_deassert``,
-  otherwise it holds; when both conditions hold, set wins. It resets to 0. Its falling edge is the loss-of-signal event.
-
-The sequencer drives ``agc_run`` (see `Bring-up sequencer`_), so that under its control
-the gain moves only in its AGC and tracking states. Signal detect does not depend on
-``agc_run``. The default window of 64 cycles lets the AGC close an error of 16 codes
-(4 dB) within 1,024 cycles, inside ``t_agc``.
+128). The cycle window is ``2^agc_window`` cycles long, counted by a window counter that
+restarts at the end of each window. ``agc_window`` is read from the set of the block at
+the end of the window. At the end of the window ``mean = min(255, M >> (agc_window + 4))``,
+where M is the sum of ``m`` over the window. Signal detect is set if ``mean >= sd_assert``
+and cleared if ``mean < sd_deassert``, otherwise it holds, and when both conditions hold,
+set wins. It resets to 0. Its falling edge is the loss-of-signal event.
 
 The window counter advances once per cycle with the block at the trim output and starts
 at 0 on the first cycle after the DSP reset. A window ends on the cycle the counter is at
@@ -1167,6 +1159,113 @@ least ``2^agc_window - 1``, which also covers a window length reduced by a commi
 cycle it holds a window's last block, ``M`` includes that block's ``m``, and
 ``vga_code`` and signal detect take their new values on the next edge. A block captured on
 input edge n that ends a window therefore changes ``vga_code`` after edge n + 3.
+
+AGC
+~~~
+
+The mean of ``|x_t|`` over the UI lies 0.3 to 0.9 dB below its value at the eye on the
+channels of the specification, so a gain set while the phase drifts is too high once the
+loop locks. The AGC therefore measures at the eye. It adds a block's ``m`` to a gated
+window only when the block before it read an open eye at the clock-recovery detector, and
+it uses the cycle window's mean only where that mean decides by itself or the gate lets
+nothing through.
+
+``m`` is delayed with the block's valid and tag by ``D_g = L - 8`` cycles, where L is the
+loop latency of `Latency`_ (8 in LR at 32 and 160 lanes, 9 in LR at 16 lanes, 7 in SR). The
+delayed ``m`` of block n then meets the closed count ``c`` of block n - 1 at the detector's
+stage-3 input, where the eye state and the slip classifier take it in (`Detector`_, at
+the ``eye_thr`` of block n - 1's set). The fields of the gated path (``agc_en``,
+``agc_ungated``, ``agc_window``, ``agc_target``, ``agc_deadband`` and ``sd_deassert``) are
+read from the set of the delayed tag. Block n enters the gated window on that cycle when
+all of these hold:
+
+* its delayed valid is 1 and block n - 1 is valid at the detector;
+* ``c`` of block n - 1 is below ``AGC_GATE_CLOSED`` = 4;
+* ``m > 16 * sd_deassert``, so that a block without signal never enters;
+* ``agc_ungated`` is 0;
+* the skip count is 0.
+
+The gated window is ``2^G`` blocks long, with ``G = max(agc_window - 2, 0)`` while the
+input ``agc_fast`` is 1 and ``G = agc_window`` otherwise. It ends on the cycle a
+block enters with at least ``2^G - 1`` blocks already in it, and its mean is
+``mean_g = min(255, Mg >> (G + 4))``, where ``Mg`` is the sum of ``m`` over its blocks
+with the last one. A gated window that ends with more than ``2^G`` blocks, because a
+commit or the rise of ``agc_fast`` shortened it, ends without a step. The gated sum and
+count restart after a gated window ends, after every step other than an idle step, on the
+loss-of-signal event, and on every cycle on which ``agc_ungated`` of the delayed tag's set
+is 1. Gated windows keep filling while ``agc_run`` is 0.
+
+The AGC holds one state bit, ``converging``. It resets to 1 and is set by every step. It
+is cleared by a gated window that ends with exactly ``2^G`` blocks, with ``agc_en`` and
+``agc_run`` at 1, and does not step, and on the first cycle of ``agc_track`` at 1 unless
+that cycle steps. TRACK therefore starts with the wide band whatever the AGC state left. The band is ``B = 2 * agc_deadband`` while
+``agc_track`` is 1 and ``converging`` is 0, and ``B = agc_deadband`` otherwise, each
+with the ``agc_deadband`` of the window that is judged. In TRACK the gain therefore holds
+until the level leaves ``agc_target ± 2 * agc_deadband`` and then steps back within
+``agc_target ± agc_deadband``.
+
+A step is a decision to move ``vga_code`` by one, down or up, saturating at 0 and 63, and
+it needs ``agc_run`` at 1 and ``agc_en`` at 1 in the set of the window that is judged.
+At most one window is judged on a cycle: the gated window if one ends, otherwise the
+cycle window, whatever ``agc_ungated``. ``vga_code`` resets to 32.
+
+* A gated window that ends with exactly ``2^G`` blocks steps down if
+  ``mean_g > agc_target + B`` and up if ``mean_g + B < agc_target``.
+* A cycle window whose ``mean`` is below ``sd_deassert`` never steps, so a line without
+  signal leaves the gain where it was.
+* With ``agc_ungated`` at 1 the cycle window steps down if
+  ``mean > agc_target + agc_deadband`` and up if ``mean + agc_deadband < agc_target``, and
+  no gated window runs.
+* Otherwise the cycle window steps down if ``mean > agc_target + B`` and up if
+  ``mean + (mean >> 3) + B < agc_target``. These are decisive because the mean over the UI
+  lies below the mean at the eye. Failing both, it steps down if
+  ``mean > agc_target + agc_deadband`` and up if ``mean + agc_deadband < agc_target`` when
+  it is at least the fourth cycle window in a row in which no gated window ended (an idle
+  step). Once the loop is locked the cycle window's mean is the mean at the eye, so the idle
+  step keeps the AGC following a level change that closes the eye against the levels and
+  starves the gate.
+
+After every step no block enters the gated window for ``D_g + 4`` cycles, because the
+blocks at the gate in those cycles were captured before the new gain. This leaves one
+cycle of margin if the block captured on the edge after the step carries the new gain,
+which the ``vga_code`` port requires. The idle count is 2 bits and saturates at 3. It
+counts cycle windows in which no gated window ended (a gated window that ends on a cycle
+window's last cycle counts for that window) and clears at the end of a window in which one
+did.
+
+A gated step decided on the cycle that ends with edge k changes ``vga_code`` after edge k,
+as a step of the cycle window does.
+
+The sequencer drives ``agc_run``, ``agc_fast`` and ``agc_track`` (see `Bring-up
+sequencer`_). Under its control the gain moves only in its AGC and TRACK states. The AGC
+state uses short gated windows to follow the few blocks that pass while the phase drifts,
+and every other state uses gated windows of ``2^agc_window`` blocks, as many samples as the
+cycle window. Signal detect depends on none of these inputs. The default cycle window of 64 cycles lets the decisive steps
+close an error of 16 codes (4 dB) within 1,024 cycles, inside ``t_agc``.
+
+We chose the rule from bring-up runs of the clock-recovery unit testbench at 160 lanes
+(``agc_bringup``, seed 1, 0.1 UI of sinusoidal jitter, no noise, the AGC state of
+``t_agc`` = 2,048 cycles, ACQUIRE with the gain held, 2^15 cycles of TRACK), with the
+channel 1.25 dB above or below the level that puts the nominal channel's eye at the target
+at the reset code. At ±200 ppm from codes 0 and 64 on the six channels, 47 of 48 runs
+locked within 7,085 cycles, and none of the 47 stepped the gain in TRACK, so the gain held
+at the end of ACQUIRE was the gain held in TRACK. The eye mean at the held gain was 21.6
+to 24.6 in LR (target 22) and 24.5 to 26.6 in SR (target 25). The run that did not lock is
+the 9 dB SR channel at -200 ppm from code 64 and from above, where the gated mean reads
+inside the band while the eye reads about 1 dB above it, because the blocks that pass at
+that gain are those whose signal fits the preset levels. With the cycle window alone, as
+before, 5 of the 8 runs from above on the 24 dB LR and 9 dB SR channels did not lock
+within ``t_acq``, and 16 of 21 locked runs stepped in TRACK. Gated windows of
+``2^agc_window`` blocks in the AGC state were too slow to settle within ``t_agc``, and
+windows of 16 blocks in TRACK stepped 6 to 66 times in 2^15 cycles.
+
+In TRACK the mean of a window of 1,024 samples has 0.45 to 0.51 codes rms. Because the
+means are truncated, the TRACK band at target 22 steps on a window mean of 27 or more or
+of 17 or less, which leaves at least 2.4 codes above and 3.5 below the eye means above.
+A level step of ±2 dB moves a mean of 22 by +5.7 or -4.5 codes. With 3.0 codes rms of
+noise at 160 lanes, -2 dB moved ``vga_code`` 4 and 5 steps up on the 24 dB and nominal LR
+channels at +200 ppm, and +2 dB 5 steps down on the nominal channel at -200 ppm, each with
+lock held.
 
 FFE
 ---
@@ -2454,8 +2553,9 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [0] ofs_track_en, [11:8] ofs_mu
      - 0, 10
    * - 9
-     - [0] agc_en, [11:8] agc_window, [23:16] agc_target, [31:24] agc_deadband
-     - 0, 6, 24, 2
+     - [0] agc_en, [1] agc_ungated, [11:8] agc_window, [23:16] agc_target,
+       [31:24] agc_deadband
+     - 0, 0, 6, 24, 2
    * - 10
      - [7:0] sd_assert, [15:8] sd_deassert
      - 8, 4
@@ -2754,6 +2854,10 @@ the inner levels to ``level_min`` and the taps away from their values, which the
 START would then acquire with. In the other states ``agc_run`` and ``adapt_run`` gate
 those bits, so software clears ``adapt_freeze`` (a CTRL commit) before START when bring-up
 is to train the FFE. A START in any other state is ignored.
+
+The sequencer also drives ``agc_fast``, 1 in the AGC state only, which gives the AGC its
+short gated windows, and ``agc_track``, 1 in TRACK only, which gives it the wide band (see
+`AGC`_), so that the gain set in the AGC state holds through TRACK unless the level moves.
 
 Each state counts its cycles from the edge it is entered on with a 16-bit timer. A timer
 ``t`` expires on the cycle the count reaches ``t`` (a value of 0 expires on the first
