@@ -1186,8 +1186,8 @@ all of these hold:
 * the skip count is 0.
 
 The gated window is ``2^G`` blocks long, with ``G = max(agc_window - 2, 0)`` while the
-input ``agc_fast`` is 1 and ``G = agc_window`` otherwise. It ends on the cycle a
-block enters with at least ``2^G - 1`` blocks already in it, and its mean is
+input ``agc_fast`` is 1 and ``G = agc_window`` otherwise. It ends on the cycle a block
+enters with at least ``2^G - 1`` blocks already in it, and its mean is
 ``mean_g = min(255, Mg >> (G + 4))``, where ``Mg`` is the sum of ``m`` over its blocks
 with the last one. A gated window that ends with more than ``2^G`` blocks, because a
 commit or the rise of ``agc_fast`` shortened it, ends without a step. The gated sum and
@@ -1198,9 +1198,10 @@ is 1. Gated windows keep filling while ``agc_run`` is 0.
 The AGC holds one state bit, ``converging``. It resets to 1 and is set by every step. It
 is cleared by a gated window that ends with exactly ``2^G`` blocks, with ``agc_en`` and
 ``agc_run`` at 1, and does not step, and on the first cycle of ``agc_track`` at 1 unless
-that cycle steps. TRACK therefore starts with the wide band whatever the AGC state left. The band is ``B = 2 * agc_deadband`` while
-``agc_track`` is 1 and ``converging`` is 0, and ``B = agc_deadband`` otherwise, each
-with the ``agc_deadband`` of the window that is judged. In TRACK the gain therefore holds
+that cycle steps. TRACK therefore starts with the wide band whatever the AGC state left.
+The band is ``B = 2 * agc_deadband`` while ``agc_track`` is 1 and ``converging`` is 0,
+and ``B = agc_deadband`` otherwise, each with the ``agc_deadband`` of the window that is
+judged. In TRACK the gain therefore holds
 until the level leaves ``agc_target ± 2 * agc_deadband`` and then steps back within
 ``agc_target ± agc_deadband``.
 
@@ -1240,8 +1241,9 @@ The sequencer drives ``agc_run``, ``agc_fast`` and ``agc_track`` (see `Bring-up
 sequencer`_). Under its control the gain moves only in its AGC and TRACK states. The AGC
 state uses short gated windows to follow the few blocks that pass while the phase drifts,
 and every other state uses gated windows of ``2^agc_window`` blocks, as many samples as the
-cycle window. Signal detect depends on none of these inputs. The default cycle window of 64 cycles lets the decisive steps
-close an error of 16 codes (4 dB) within 1,024 cycles, inside ``t_agc``.
+cycle window. Signal detect depends on none of these inputs. The default cycle window of
+64 cycles lets the decisive steps close an error of 16 codes (4 dB) within 1,024 cycles,
+inside ``t_agc``.
 
 We chose the rule from bring-up runs of the clock-recovery unit testbench at 160 lanes
 (``agc_bringup``, seed 1, 0.1 UI of sinusoidal jitter, no noise, the AGC state of
