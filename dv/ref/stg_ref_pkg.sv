@@ -142,21 +142,46 @@ package stg_ref_pkg;
 
   // AGC AND SIGNAL DETECT
 
+  localparam int unsigned AGC_GATE_CLOSED = 4;  // closed count below which a block is at the eye
+  localparam int unsigned AGC_SKIP_MARGIN = 4;  // skip after a step, beyond the gate delay
+  localparam int unsigned AGC_IDLE_MAX = 3;
+
   typedef struct packed {
     logic [15:0] count;
     logic [31:0] total;
     logic [VGA_W-1:0] vga_code;
     logic signal_detect;
     logic [7:0] mean;  // of the last window
+    logic [31:0] gated_total;
+    logic [15:0] gated_count;
+    logic [7:0] gated_mean;  // of the last gated window that ended at its length
+    logic converging;
+    logic [4:0] skip;
+    logic [1:0] idle;  // cycle windows in a row in which no gated window ended
+    logic gated_ended;  // a gated window ended during the present cycle window
+    logic track;  // agc_track of the cycle before
   } agc_state_t;
+
+  // The block at the gate: block n after the gate delay, and block n - 1 at the detector
+  typedef struct {
+    bit valid;
+    int closed;
+    int measure;
+    ctrl_grp_t ctrl;
+  } agc_gate_t;
+
+  // Sequencer inputs of the AGC on one cycle
+  typedef struct packed {
+    logic run;
+    logic track;
+    logic fast;
+  } agc_mode_t;
 
   function automatic agc_state_t agc_reset();
     agc_state_t state;
-    state.count = '0;
-    state.total = '0;
+    state = '0;
     state.vga_code = VGA_W'(VGA_RESET);
-    state.signal_detect = 1'b0;
-    state.mean = '0;
+    state.converging = 1'b1;
     return state;
   endfunction
 
@@ -168,38 +193,122 @@ package stg_ref_pkg;
     return measure;
   endfunction
 
-  // One cycle of the window counter with the block at the trim output
-  // The gain moves only while agc_run is 1 on the cycle a window ends
-  function automatic agc_state_t agc_step(agc_state_t state, int measure, ctrl_grp_t ctrl,
-                                          bit run = 1'b1);
+  // One cycle of both windows. measure and ctrl are those of the block at the trim output, gate
+  // the block that meets the closed count at the detector on this cycle.
+  function automatic agc_state_t agc_cycle(agc_state_t state, int measure, ctrl_grp_t ctrl,
+                                           agc_mode_t mode, agc_gate_t gate, int skip_cycles);
     agc_state_t next;
     longint total;
     longint mean;
-    int high;
-    int low;
-    next  = state;
+    longint gated_total;
+    longint gated_count;
+    longint length;
+    int gated_log2;
+    int band;
+    int step;
+    bit converging;
+    bit enter;
+    bit gated_end;
+    bit restart;
+    next = state;
+    step = 0;
+    restart = 1'b0;
+    next.track = mode.track;
+
+    // TRACK starts with the wide band
+    converging = state.converging && !(mode.track && !state.track);
+    band = (mode.track && !converging) ? 2 * int'(gate.ctrl.agc_deadband) :
+        int'(gate.ctrl.agc_deadband);
+
+    // Gated window
+    gated_log2 = !mode.fast ? int'(gate.ctrl.agc_window) :
+        ((gate.ctrl.agc_window >= 2) ? int'(gate.ctrl.agc_window) - 2 : 0);
+    length = longint'(1) <<< gated_log2;
+    enter = gate.valid && gate.closed < int'(AGC_GATE_CLOSED) &&
+        gate.measure > 16 * int'(gate.ctrl.sd_deassert) && !gate.ctrl.agc_ungated && state.skip == 0;
+    gated_total = longint'(state.gated_total) + (enter ? longint'(gate.measure) : 0);
+    gated_count = longint'(state.gated_count) + (enter ? 1 : 0);
+    gated_end = enter && gated_count >= length;
+    next.gated_total = 32'(gated_total);
+    next.gated_count = 16'(gated_count);
+    if (gated_end) begin
+      restart = 1'b1;
+      next.gated_ended = 1'b1;
+      if (gated_count == length && gate.ctrl.agc_en && mode.run) begin
+        mean = gated_total >>> (gated_log2 + int'(AGC_MEAN_SHIFT));
+        if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
+        next.gated_mean = 8'(mean);
+        if (mean > int'(gate.ctrl.agc_target) + band) step = -1;
+        else if (mean + band < int'(gate.ctrl.agc_target)) step = 1;
+        else converging = 1'b0;
+      end
+    end
+
+    // Cycle window, judged only when no gated window ends
     total = longint'(state.total) + measure;
     if (longint'(state.count) < (longint'(1) <<< ctrl.agc_window) - 1) begin
       next.count = state.count + 1;
       next.total = 32'(total);
-      return next;
+    end else begin
+      next.count = '0;
+      next.total = '0;
+      mean = total >>> (int'(ctrl.agc_window) + AGC_MEAN_SHIFT);
+      if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
+      next.mean = 8'(mean);
+      band = (mode.track && !converging) ? 2 * int'(ctrl.agc_deadband) :
+          int'(ctrl.agc_deadband);
+      if (ctrl.agc_en && mode.run && !gated_end && mean >= int'(ctrl.sd_deassert)) begin
+        if (ctrl.agc_ungated) begin
+          if (mean > int'(ctrl.agc_target) + int'(ctrl.agc_deadband)) step = -1;
+          else if (mean + int'(ctrl.agc_deadband) < int'(ctrl.agc_target)) step = 1;
+          restart = step != 0;
+        end else if (mean > int'(ctrl.agc_target) + band) begin
+          step = -1;
+          restart = 1'b1;
+        end else if (mean + (mean >>> 3) + band < int'(ctrl.agc_target)) begin
+          step = 1;
+          restart = 1'b1;
+        end else if (state.idle == 2'(AGC_IDLE_MAX) && !state.gated_ended) begin
+          if (mean > int'(ctrl.agc_target) + int'(ctrl.agc_deadband)) step = -1;
+          else if (mean + int'(ctrl.agc_deadband) < int'(ctrl.agc_target)) step = 1;
+        end
+      end
+      next.idle = next.gated_ended ? 2'd0 :
+          (state.idle == 2'(AGC_IDLE_MAX)) ? state.idle : state.idle + 2'd1;
+      next.gated_ended = 1'b0;
+      if (mean >= int'(ctrl.sd_assert)) next.signal_detect = 1'b1;
+      else if (mean < int'(ctrl.sd_deassert)) next.signal_detect = 1'b0;
+      if (state.signal_detect && !next.signal_detect) restart = 1'b1;
     end
 
-    // End of window
-    next.count = '0;
-    next.total = '0;
-    mean = total >>> (int'(ctrl.agc_window) + AGC_MEAN_SHIFT);
-    if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
-    next.mean = 8'(mean);
-    high = int'(ctrl.agc_target) + int'(ctrl.agc_deadband);
-    low  = int'(ctrl.agc_target) - int'(ctrl.agc_deadband);
-    if (ctrl.agc_en && run) begin
-      if (mean > high && state.vga_code != 0) next.vga_code = state.vga_code - 1;
-      else if (mean < low && state.vga_code != VGA_W'(VGA_MAX)) next.vga_code = state.vga_code + 1;
+    // Step, then the skip of the blocks captured before it
+    next.converging = converging;
+    if (step < 0 && state.vga_code != 0) next.vga_code = state.vga_code - 1;
+    if (step > 0 && state.vga_code != VGA_W'(VGA_MAX)) next.vga_code = state.vga_code + 1;
+    if (step != 0) begin
+      next.converging = 1'b1;
+      next.skip = 5'(skip_cycles);
+    end else if (state.skip != 0) begin
+      next.skip = state.skip - 1;
     end
-    if (mean >= int'(ctrl.sd_assert)) next.signal_detect = 1'b1;
-    else if (mean < int'(ctrl.sd_deassert)) next.signal_detect = 1'b0;
+    if (restart || gate.ctrl.agc_ungated) begin
+      next.gated_total = '0;
+      next.gated_count = '0;
+    end
     return next;
+  endfunction
+
+  // The cycle window alone, without blocks at the gate
+  function automatic agc_state_t agc_step(agc_state_t state, int measure, ctrl_grp_t ctrl,
+                                          bit run = 1'b1);
+    agc_gate_t gate;
+    agc_mode_t mode;
+    gate.valid = 1'b0;
+    gate.closed = 0;
+    gate.measure = 0;
+    gate.ctrl = ctrl;
+    mode = '{run: run, track: 1'b0, fast: 1'b0};
+    return agc_cycle(state, measure, ctrl, mode, gate, 0);
   endfunction
 
   // FFE
@@ -971,6 +1080,7 @@ package stg_ref_pkg;
     localparam int LAT_CDR = int'(lat_loop(VARIANT, LANES));
     localparam int OFS_DELAY = 3;  // block b + 3 sees the update from block b
     localparam int AGC_DELAY = int'(LAT_IN + LAT_TRIM);
+    localparam int AGC_GATE_DELAY = (VARIANT == VARIANT_SR) ? 7 : ((LANES == 16) ? 9 : 8);
 
     // Capture edges, after the input edge of block b, at which a stage reads the set of block b
     localparam int FFE_READ = SPAN - 1 + int'(LAT_IN + LAT_TRIM);
@@ -1044,6 +1154,8 @@ package stg_ref_pkg;
     stg_ref_seq seq;
     bit cdr_hold;
     bit agc_run;
+    bit agc_track;
+    bit agc_fast;
 
     // Clock-recovery events since the DSP reset
     longint slips_late;
@@ -1064,6 +1176,8 @@ package stg_ref_pkg;
       strict_epoch = 1'b1;
       cdr_hold = 1'b0;
       agc_run = 1'b1;
+      agc_track = 1'b0;
+      agc_fast = 1'b0;
       adapt = new();
       adapt_run = 1'b1;
       adapt_logging = 1'b0;
@@ -1279,10 +1393,24 @@ package stg_ref_pkg;
       end
     endfunction
 
+    // Block n reaches the gate AGC_GATE_DELAY cycles after the trim output, with the closed count
+    // of block n - 1 at the detector
     function void stage_agc(longint number);
       stg_ref_block block;
+      stg_ref_block gated;
+      stg_ref_block previous;
+      agc_gate_t gate;
       block = get(number);
-      agc = agc_step(agc, agc_measure(block.trimmed, block.valid), set_of(block).ctrl, agc_run);
+      gated = get(number - AGC_GATE_DELAY);
+      previous = get(number - AGC_GATE_DELAY - 1);
+      gate.valid = gated.valid && previous.slicer_valid;
+      gate.closed = previous.slicer_valid ?
+          closed_count(previous.slicer_err, int'(set_of(previous).ctrl.eye_thr)) : 0;
+      gate.measure = agc_measure(gated.trimmed, gated.valid);
+      gate.ctrl = set_of(gated).ctrl;
+      agc = agc_cycle(agc, agc_measure(block.trimmed, block.valid), set_of(block).ctrl,
+                      '{run: agc_run, track: agc_track, fast: agc_fast}, gate,
+                      AGC_GATE_DELAY + int'(AGC_SKIP_MARGIN));
     endfunction
 
     function void stage_ffe(longint number);
@@ -1534,6 +1662,8 @@ package stg_ref_pkg;
 
       // Sequencer outputs of this cycle, then its state after the edge
       agc_run = seq.agc_run();
+      agc_track = seq.agc_track();
+      agc_fast = seq.agc_fast();
       adapt_run = seq.adapt_run();
       cdr_hold = seq.cdr_hold();
       seq.step(index, agc.signal_detect, lock.lock, sets[work_tag].ctrl, pending);

@@ -723,8 +723,9 @@ module stg_ref_selftest;
     expect_equal("measure over lanes 0 to 15", agc_measure(trimmed, 1'b1), 8 * 131);
     expect_equal("measure of an invalid block", agc_measure(trimmed, 1'b0), 0);
 
-    // Window of 4 cycles, mean = M >> 6
+    // Window of 4 cycles, mean = M >> 6, with the ungated rule
     ctrl.agc_en = 1'b1;
+    ctrl.agc_ungated = 1'b1;
     ctrl.agc_window = 4'd2;
     state = agc_reset();
     for (int cycle = 0; cycle < 4; cycle++) state = agc_step(state, 26 * 64 / 4, ctrl);
@@ -754,7 +755,69 @@ module stg_ref_selftest;
     state = agc_step(state, 2048, ctrl, 1'b0);
     expect_equal("agc_run 0 still detects the signal", state.signal_detect, 1);
     state = agc_step(state, 0, ctrl, 1'b1);
+    expect_equal("a mean below sd_deassert holds the gain", state.vga_code, 20);
+    state = agc_step(state, 160, ctrl, 1'b1);
     expect_equal("agc_run 1 moves the gain", state.vga_code, 21);
+  endtask
+
+  function automatic agc_gate_t gate_block(ctrl_grp_t ctrl, int closed, int mean);
+    agc_gate_t gate;
+    gate.valid = 1'b1;
+    gate.closed = closed;
+    gate.measure = 16 * mean;
+    gate.ctrl = ctrl;
+    return gate;
+  endfunction
+
+  task automatic test_agc_gated_hand();
+    agc_state_t state;
+    ctrl_grp_t ctrl;
+    int cycle_measure = 16 * 24;  // cycle windows read the target
+    agc_mode_t agc_state_mode = '{run: 1'b1, track: 1'b0, fast: 1'b1};
+    agc_mode_t track_mode = '{run: 1'b1, track: 1'b1, fast: 1'b0};
+    agc_mode_t acquire_mode = '{run: 1'b0, track: 1'b0, fast: 1'b0};
+    ctrl = ctrl_default(VARIANT_LR);
+    ctrl.agc_en = 1'b1;
+    ctrl.agc_window = 4'd2;  // gated windows of 1 block outside TRACK, 4 in TRACK
+    ctrl.agc_target = 8'd24;
+    ctrl.agc_deadband = 8'd2;
+    state = agc_reset();
+    expect_equal("converging after reset", state.converging, 1);
+
+    // In the AGC state every entering block ends a window
+    state = agc_cycle(state, cycle_measure, ctrl, agc_state_mode, gate_block(ctrl, 3, 27), 12);
+    expect_equal("gated mean 27 steps down", state.vga_code, 31);
+    expect_equal("skip after the step", state.skip, 12);
+    for (int cycle = 0; cycle < 12; cycle++)
+      state = agc_cycle(state, cycle_measure, ctrl, agc_state_mode, gate_block(ctrl, 0, 40), 12);
+    expect_equal("no block enters during the skip", state.vga_code, 31);
+    state = agc_cycle(state, cycle_measure, ctrl, agc_state_mode, gate_block(ctrl, 4, 40), 12);
+    expect_equal("closed count 4 keeps a block out", state.vga_code, 31);
+    state = agc_cycle(state, cycle_measure, ctrl, agc_state_mode, gate_block(ctrl, 0, 4), 12);
+    expect_equal("a block at sd_deassert stays out", state.vga_code, 31);
+    state = agc_cycle(state, cycle_measure, ctrl, agc_state_mode, gate_block(ctrl, 0, 25), 12);
+    expect_equal("gated mean 25 holds", state.vga_code, 31);
+    expect_equal("a window without a step ends converging", state.converging, 0);
+
+    // In TRACK, once settled, the band is twice the dead band and the window 4 blocks
+    for (int block = 0; block < 4; block++)
+      state = agc_cycle(state, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 27), 12);
+    expect_equal("mean 27 inside the TRACK band", state.vga_code, 31);
+    for (int block = 0; block < 3; block++)
+      state = agc_cycle(state, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 29), 12);
+    expect_equal("no step before the fourth block", state.vga_code, 31);
+    state = agc_cycle(state, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 29), 12);
+    expect_equal("mean 29 leaves the TRACK band", state.vga_code, 30);
+    expect_equal("the step sets converging", state.converging, 1);
+
+    // agc_run 0 fills and ends windows without a step
+    for (int cycle = 0; cycle < 12; cycle++)
+      state = agc_cycle(state, cycle_measure, ctrl, agc_state_mode, gate_block(ctrl, 9, 0), 12);
+    for (int block = 0; block < 4; block++)
+      state = agc_cycle(state, cycle_measure, ctrl, acquire_mode, gate_block(ctrl, 0, 40), 12);
+    expect_equal("agc_run 0 holds the gain", state.vga_code, 30);
+    expect_equal("and converging", state.converging, 1);
+    expect_equal("the window restarts", state.gated_count, 0);
   endtask
 
   // FFE AGAINST A PLAIN CONVOLUTION
@@ -1038,6 +1101,7 @@ module stg_ref_selftest;
       "run_hand": test_run_hand();
       "escape_hand": test_escape_hand();
       "agc_hand": test_agc_hand();
+      "agc_gated_hand": test_agc_gated_hand();
       "ffe_conv": test_ffe_conv();
       "mlse_tie": test_mlse_tie();
       "mlse_viterbi": test_mlse_viterbi();
@@ -1067,6 +1131,7 @@ module stg_ref_selftest;
           "run_hand",
           "escape_hand",
           "agc_hand",
+          "agc_gated_hand",
           "ffe_conv",
           "mlse_tie",
           "mlse_viterbi",

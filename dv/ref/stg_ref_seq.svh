@@ -121,6 +121,14 @@ class stg_ref_seq;
     return state inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_FAIL};
   endfunction
 
+  function bit agc_track();
+    return state == SEQ_TRACK;
+  endfunction
+
+  function bit agc_fast();
+    return state == SEQ_AGC;
+  endfunction
+
   function bit adapt_run();
     return state inside {SEQ_IDLE, SEQ_FFE, SEQ_MLSE, SEQ_TRACK};
   endfunction
