@@ -257,6 +257,7 @@ module stg_top_tb;
 
   longint watchdog_limit = 100000;
   bit trace_loop = 1'b0;
+  bit trace_agc = 1'b0;
 
   // BLOCK SOURCES
 
@@ -417,6 +418,8 @@ module stg_top_tb;
       if (report != "" && model_mismatches == 1) fail({"reference model: ", report});
     end
 
+    if (trace_agc && model_on && model_live) trace_agc_cycle();
+
     if (sink != null) sink.put(rx_data, rx_valid, rx_reliability);
 
     if (valid_check_on) begin
@@ -435,6 +438,26 @@ module stg_top_tb;
     end
 
     if (latency_on && rx_valid === 1'b1) latencies.push_back(find_latency());
+  endfunction
+
+  // With +trace_agc, one line per window end, restart or gain change of the model's AGC
+  int trace_model_vga = -1;
+  int trace_rtl_vga = -1;
+  int trace_gated_count = 0;
+
+  function automatic void trace_agc_cycle();
+    bit show;
+    show = model.agc.count == 0 || int'(model.agc.vga_code) != trace_model_vga ||
+        int'(vga_code) != trace_rtl_vga ||
+        (model.agc.gated_count == 0 && trace_gated_count != 0);
+    if (show)
+      $display("AGC [%0d] model vga %0d rtl vga %0d, mean %0d, gated %0d blocks sum %0d mean %0d, idle %0d, skip %0d, converging %0d, run %0d fast %0d track %0d",
+               cycle, model.agc.vga_code, vga_code, model.agc.mean, model.agc.gated_count,
+               model.agc.gated_total, model.agc.gated_mean, model.agc.idle, model.agc.skip,
+               model.agc.converging, model.agc_run, model.agc_fast, model.agc_track);
+    trace_model_vga = int'(model.agc.vga_code);
+    trace_rtl_vga = int'(vga_code);
+    trace_gated_count = int'(model.agc.gated_count);
   endfunction
 
   // The command crossing varies by a cycle with the phase of the two clocks, so the model takes
@@ -536,6 +559,7 @@ module stg_top_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sr_prbs31";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace_loop = $test$plusargs("trace_loop");
+    trace_agc = $test$plusargs("trace_agc");
     $display("TEST %s starting: variant %s, LANES %0d, seed %0d", test_name,
              (VARIANT == VARIANT_LR) ? "LR" : "SR", LANES, seed);
     run_seq_test(test_name, found);
