@@ -1166,21 +1166,22 @@ AGC
 The mean of ``|x_t|`` over the UI lies 0.3 to 0.9 dB below its value at the eye on the
 channels of the specification, so a gain set while the phase drifts is too high once the
 loop locks. The AGC therefore measures at the eye. It adds a block's ``m`` to a gated
-window only when the block before it read an open eye at the clock-recovery detector, and
-it uses the cycle window's mean only where that mean decides by itself or the gate lets
-nothing through.
+window only when the block two before it read an open eye at the clock-recovery detector,
+and it uses the cycle window's mean only where that mean decides by itself or the gate
+lets nothing through.
 
 ``m`` is delayed with the block's valid and tag by ``D_g = L - 8`` cycles, where L is the
 loop latency of `Latency`_ (8 in LR at 32 and 160 lanes, 9 in LR at 16 lanes, 7 in SR). The
-delayed ``m`` of block n then meets the closed count ``c`` of block n - 1 at the detector's
+delayed ``m`` of block n then meets the closed count ``c`` of block n - 2 at the detector's
 stage-3 input, where the eye state and the slip classifier take it in (`Detector`_, at
-the ``eye_thr`` of block n - 1's set). The fields of the gated path (``agc_en``,
+the ``eye_thr`` of block n - 2's set). The closed count of block n - 1 reaches that input
+one cycle later and that of block n two cycles later. The fields of the gated path (``agc_en``,
 ``agc_ungated``, ``agc_window``, ``agc_target``, ``agc_deadband`` and ``sd_deassert``) are
 read from the set of the delayed tag. Block n enters the gated window on that cycle when
 all of these hold:
 
-* its delayed valid is 1 and block n - 1 is valid at the detector;
-* ``c`` of block n - 1 is below ``AGC_GATE_CLOSED`` = 4;
+* its delayed valid is 1 and block n - 2 is valid at the detector;
+* ``c`` of block n - 2 is below ``AGC_GATE_CLOSED`` = 4;
 * ``m > 16 * sd_deassert``, so that a block without signal never enters;
 * ``agc_ungated`` is 0;
 * the skip count is 0.

@@ -84,7 +84,7 @@ package stg_pkg;
     return ffe_span(variant, lanes) + ffe_pipe(variant);
   endfunction
 
-  // AGC gate: m of block n meets the closed count of block n - 1 at the detector's stage-3 input
+  // AGC gate: m of block n meets the closed count of block n - 2 at the detector's stage-3 input
   localparam int unsigned AGC_GATE_CLOSED = 4;
   localparam int unsigned AGC_SHORT_SHIFT = 2;  // gated window outside TRACK, in log2 blocks
   localparam int unsigned AGC_SKIP_MARGIN = 4;

@@ -32,7 +32,7 @@ module stg_trim_agc_gate
   localparam logic [EYE_COUNT_W-1:0] GATE_CLOSED = EYE_COUNT_W'(AGC_GATE_CLOSED);
 
   // DELAY TO THE DETECTOR
-  // Block n leaves the delay on the cycle that block n - 1 is at the detector's stage-3 input
+  // Block n leaves the delay on the cycle that block n - 2 is at the detector's stage-3 input
   logic [GATE_DELAY-1:0][MAGNITUDE_W-1:0] delay_magnitude;
   logic [GATE_DELAY-1:0]                  delay_valid;
   logic [GATE_DELAY-1:0]                  delay_tag;
