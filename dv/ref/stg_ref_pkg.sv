@@ -1394,7 +1394,7 @@ package stg_ref_pkg;
     endfunction
 
     // Block n reaches the gate AGC_GATE_DELAY cycles after the trim output, with the closed count
-    // of block n - 1 at the detector
+    // of block n - 2 at the detector
     function void stage_agc(longint number);
       stg_ref_block block;
       stg_ref_block gated;
@@ -1402,7 +1402,7 @@ package stg_ref_pkg;
       agc_gate_t gate;
       block = get(number);
       gated = get(number - AGC_GATE_DELAY);
-      previous = get(number - AGC_GATE_DELAY - 1);
+      previous = get(number - AGC_GATE_DELAY - 2);
       gate.valid = gated.valid && previous.slicer_valid;
       gate.closed = previous.slicer_valid ?
           closed_count(previous.slicer_err, int'(set_of(previous).ctrl.eye_thr)) : 0;
