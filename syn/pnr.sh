@@ -33,7 +33,7 @@ grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}" | while read -r top varia
     elaborated=$work/$name.elab.v
     SYN_TOP=$top SYN_PARAMS="$params" SYN_KEEP="" SYN_OUT=$elaborated \
       SYN_FILES="$(sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' "rtl/stg_pam4rx_$variant.f" | tr '\n' ' ') $(echo syn/units/*.sv) dv/formal/stg_slicer_flat.sv dv/formal/stg_decode_flat.sv" \
-      SYN_MACRO_LIBS=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib \
+      SYN_MACRO_LIBS="$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib $(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_INVBUF_RVT_TT_nldm_*.lib*)" \
       /usr/bin/time -f "elapsed_s %e peak_kb %M" -o "$work/$name.elab.time" \
       yosys -c syn/synth_elab.tcl </dev/null >"$work/$name.log" 2>&1
     export SYN_ELABORATED=$elaborated SYN_KEEP_MODULES=""

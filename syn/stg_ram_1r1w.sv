@@ -17,6 +17,8 @@ module stg_ram_1r1w #(
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned LANE_W = $clog2(FOLD);
   localparam int unsigned ROW_W = $clog2(MACRO_WORDS);
+  localparam int unsigned MASK_GROUP = 4;  // mask pins per buffer
+  localparam int unsigned MASK_BUFFERS = MACRO_BITS / MASK_GROUP;
 
   if (MACRO_BITS % WIDTH != 0 || DEPTH != MACRO_WORDS * FOLD) begin : g_size_check
     $error("stg_ram_1r1w: only 512 x 16 is mapped onto the ASAP7 macro");
@@ -33,13 +35,31 @@ module stg_ram_1r1w #(
   assign rd_row  = rd_addr[ADDR_W-1:LANE_W];
 
   // WRITE MASK
-  logic [MACRO_BITS-1:0] wr_mask;
-  logic [MACRO_BITS-1:0] wr_word;
+  // A lane select drives WIDTH mask pins of 5 fF each, more than a gate may drive, and
+  // synthesis does not buffer a net by its load. Every group of MASK_GROUP pins therefore
+  // gets a buffer cell of its own.
+  logic [        FOLD-1:0] lane_select;
+  logic [MASK_BUFFERS-1:0] mask_group;
+  logic [  MACRO_BITS-1:0] wr_mask;
+  logic [  MACRO_BITS-1:0] wr_word;
 
   always_comb begin
     for (int lane = 0; lane < FOLD; lane++) begin
-      wr_mask[lane*WIDTH+:WIDTH] = {WIDTH{wr_lane == LANE_W'(lane)}};
+      lane_select[lane] = wr_lane == LANE_W'(lane);
       wr_word[lane*WIDTH+:WIDTH] = wr_data;
+    end
+  end
+
+  for (genvar group = 0; group < MASK_BUFFERS; group++) begin : g_mask_buffer
+    BUFx2_ASAP7_75t_R u_buffer (
+        .A(lane_select[group*MASK_GROUP/WIDTH]),
+        .Y(mask_group[group])
+    );
+  end
+
+  always_comb begin
+    for (int index = 0; index < MACRO_BITS; index++) begin
+      wr_mask[index] = mask_group[index/MASK_GROUP];
     end
   end
 

@@ -8,6 +8,8 @@ mkdir -p "$work"
 work=$(cd "$work" && pwd)
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+# The RAM wrapper instantiates buffer cells, which the elaboration reads as black boxes
+buffer_lib=$(ls $libs/asap7sc7p5t_INVBUF_RVT_TT_nldm_*.lib*)
 keep=$(grep -v "^#" syn/keep.txt | tr '\n' ' ')
 status=0
 
@@ -38,7 +40,7 @@ for variant in $variants; do
   if [[ $steps == *" elab "* ]]; then
     SYN_TOP=$top SYN_PARAMS="LANES $lanes" SYN_KEEP="$keep" SYN_OUT=$elaborated \
       SYN_FILES="$(sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' rtl/$top.f | tr '\n' ' ')" \
-      SYN_MACRO_LIBS=$macro_lib measure "$work/$name.elab.log" yosys -c syn/synth_elab.tcl
+      SYN_MACRO_LIBS="$macro_lib $buffer_lib" measure "$work/$name.elab.log" yosys -c syn/synth_elab.tcl
   fi
   kept=$(sed -n 's/^kept //p' "$work/$name.elab.log" 2>/dev/null)
   if [ -z "$kept" ]; then
