@@ -9,6 +9,8 @@ read_sdc $::env(STA_SDC)
 report_checks -path_delay max -group_path_count 1 -digits 1
 report_checks -path_delay min -group_path_count 1 -digits 1
 report_check_types -max_slew -max_capacitance -max_fanout -violators
+puts "slew_violations [sta::max_slew_violation_count]"
+puts "capacitance_violations [sta::max_capacitance_violation_count]"
 puts "setup_wns [format %.0f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
 puts "hold_wns [format %.0f [expr {[sta::worst_slack_cmd min] * 1e12}]]"
 

@@ -78,8 +78,11 @@ for variant in $variants; do
     awk -f syn/stat_units.awk "$stat"
     for corner in SS FF; do
       awk -v corner=$corner '/^setup_wns/ {setup = $2} /^hold_wns/ {hold = $2}
-        END {printf "%s worst setup slack %s ps, worst hold slack %s ps\n", corner, setup == "" ? "missing" : setup, hold == "" ? "missing" : hold}' \
-        "$work/$name.sta_$corner.log"
+        /^slew_violations/ {slew = $2} /^capacitance_violations/ {load = $2}
+        END {
+          printf "%s worst setup slack %s ps, worst hold slack %s ps\n", corner, setup == "" ? "missing" : setup, hold == "" ? "missing" : hold
+          printf "%s slew violations %s, capacitance violations %s\n", corner, slew == "" ? "missing" : slew, load == "" ? "missing" : load
+        }' "$work/$name.sta_$corner.log"
       grep "^violation" "$work/$name.sta_$corner.log" | sed "s/^/$corner /"
     done
     for step in elab synth sta_SS sta_FF; do
@@ -90,7 +93,7 @@ done
 for variant in $variants; do
   summary=$work/stg_pam4rx_${variant}_${variant}_$lanes.txt
   cat "$summary"
-  if grep -q -e failed -e missing -e ' -[0-9]' "$summary"; then
+  if grep -q -e failed -e missing -e ' -[0-9]' -e 'slew violations [1-9]' -e 'capacitance violations [1-9]' "$summary"; then
     status=1
   fi
 done
