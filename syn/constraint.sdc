@@ -20,9 +20,10 @@ if {[llength $pclk_port] > 0} {
 # top and the APB ports meet registers outside, so their setup delay is 10 percent of the
 # period. A port of a unit laid out on its own can meet logic of the neighbouring unit on
 # both sides, so the two units split the DSP period evenly between them, except on the
-# ports of the budget table below. Hold delays are 20 ps.
+# ports of the budget table below. Hold delays are 20 ps, from the clock given below.
 set dsp_share 0.5
-if {[string match stg_pam4rx_* [current_design]]} {
+set variant_top [string match stg_pam4rx_* [current_design]]
+if {$variant_top} {
   set dsp_share 0.1
 }
 set apb_names {presetn paddr* psel penable pwrite pwdata* pstrb* pprot* prdata* pready pslverr irq}
@@ -52,10 +53,38 @@ foreach port [all_outputs] {
   }
 }
 
-set_input_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] $dsp_inputs
-set_input_delay -clock clk_dsp -min 20 $dsp_inputs
-set_output_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] $dsp_outputs
-set_output_delay -clock clk_dsp -min 20 $dsp_outputs
+# CLOCK TREE LATENCY AT UNIT PORTS
+# A unit laid out on its own sees the clock after its own tree, and once the trees are
+# balanced at the top its neighbour's flops see it after the same latency. The port delays
+# of a unit are therefore taken from the clock at one of its own flops (the first by name).
+# That is the ideal edge before clock tree synthesis and the propagated latency of each
+# corner after it, 49 to 119 ps on the 140 flops of the loop filter. From the ideal edge
+# every hold path from an input needed the whole latency in buffers, and the hold repair
+# of the register file ran out of them. The repair still covers the skew between the
+# reference flop and the others. Variant tops keep the ideal edge.
+proc reference_pin {clock} {
+  set pins {}
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    lappend pins [list [get_full_name $pin] $pin]
+  }
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [list -reference_pin [lindex [lsort -index 0 $pins] 0 1]]
+}
+set dsp_reference {}
+set apb_reference {}
+if {!$variant_top && [llength $clock_port] > 0} {
+  set dsp_reference [reference_pin clk_dsp]
+}
+if {!$variant_top && [llength $pclk_port] > 0} {
+  set apb_reference [reference_pin pclk]
+}
+
+set_input_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] {*}$dsp_reference $dsp_inputs
+set_input_delay -clock clk_dsp -min 20 {*}$dsp_reference $dsp_inputs
+set_output_delay -clock clk_dsp -max [expr {$clk_period * $dsp_share}] {*}$dsp_reference $dsp_outputs
+set_output_delay -clock clk_dsp -min 20 {*}$dsp_reference $dsp_outputs
 
 # PORT BUDGETS
 # A port whose far end is a register, or close to one, leaves the rest of the period to the
@@ -76,18 +105,18 @@ foreach {design pattern share reason} $port_budgets {
   }
   foreach port $ports {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -clock clk_dsp -max [expr {$clk_period * $share}] $port
+      set_input_delay -clock clk_dsp -max [expr {$clk_period * $share}] {*}$dsp_reference $port
     } else {
-      set_output_delay -clock clk_dsp -max [expr {$clk_period * $share}] $port
+      set_output_delay -clock clk_dsp -max [expr {$clk_period * $share}] {*}$dsp_reference $port
     }
   }
 }
 
 if {[llength $apb_inputs] > 0} {
-  set_input_delay -clock pclk -max [expr {$pclk_period / 10}] $apb_inputs
-  set_input_delay -clock pclk -min 20 $apb_inputs
-  set_output_delay -clock pclk -max [expr {$pclk_period / 10}] $apb_outputs
-  set_output_delay -clock pclk -min 20 $apb_outputs
+  set_input_delay -clock pclk -max [expr {$pclk_period / 10}] {*}$apb_reference $apb_inputs
+  set_input_delay -clock pclk -min 20 {*}$apb_reference $apb_inputs
+  set_output_delay -clock pclk -max [expr {$pclk_period / 10}] {*}$apb_reference $apb_outputs
+  set_output_delay -clock pclk -min 20 {*}$apb_reference $apb_outputs
 }
 
 # CLOCK DOMAIN CROSSINGS
