@@ -94,6 +94,13 @@ set_output_delay -clock clk_dsp -min 20 {*}$dsp_reference $dsp_outputs
 set port_budgets {
   stg_regs_flat sw_abort 0.1 {launched by abort_q of the sequencer}
   stg_seq_flat sw_abort 0.9 {passes the commit controller to flip}
+  stg_regs_flat rst_dsp_n 0.25 {10 percent at the variant top from the reset synchronizer outside, and 15 percent for the buffer tree of the reset across the receiver}
+  stg_trim_lanes offset* 0.1 {launched by stage_offset of the trim tracking}
+  stg_trim_lanes gain* 0.1 {launched by stage_gain of the trim tracking}
+  stg_trim_track_flat stage_offset* 0.9 {passes the offset subtraction and the gain of the lane group to trimmed}
+  stg_trim_track_flat stage_gain* 0.9 {passes the gain of the lane group to trimmed}
+  stg_trim_lanes trimmed* 0.4 {feeds the block statistics of the trim tracking}
+  stg_trim_track_flat trimmed* 0.6 {comes from offset and gain through the trim of the lane group}
 }
 foreach {design pattern share reason} $port_budgets {
   if {[current_design] ne $design} {
