@@ -88,4 +88,6 @@ grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}" | while read -r top varia
     RUN_LOG_NAME_STEM=pnr_report </dev/null >/dev/null 2>&1) || echo "report failed for $name"
 done
 
-syn/pnr_table.sh "$work"
+# PNR_TABLE_FOLDERS names the build folders of other runs whose units complete the table
+# shellcheck disable=SC2086
+syn/pnr_table.sh "$work" ${PNR_TABLE_FOLDERS:-}

@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
-# Tabulates the routed units of syn/pnr_units.txt from the flow's reports in the given folder.
+# Tabulates every unit of syn/pnr_units.txt from the flow's reports in the given folders, and fails while one is missing.
 set -u
-work=${1:-build/pnr}
+folders=("${@:-build/pnr}")
+work=${folders[0]}
+mkdir -p "$work"
 status=0
 rows=$work/layout.txt
 table=$work/layout.rst
@@ -30,15 +32,31 @@ field() {
   fi
 }
 
+# A unit is read from the first folder that holds its report. A unit found in none keeps its
+# row in the table, marked not routed.
 while read -r top variant label _; do
   name=${top}_${variant}_${label}
-  report=$work/logs/asap7/$name/base/pnr_report.log
-  route_log=$work/logs/asap7/$name/base/5_2_route.log
-  if [ ! -f "$report" ] || [ ! -f "$route_log" ]; then
+  unit_work=
+  for folder in "${folders[@]}"; do
+    if [ -f "$folder/logs/asap7/$name/base/pnr_report.log" ] && [ -f "$folder/logs/asap7/$name/base/5_2_route.log" ]; then
+      unit_work=$folder
+      break
+    fi
+  done
+  if [ -z "$unit_work" ]; then
     printf "%-30s not routed or not reported\n" "$name" >>"$rows"
+    {
+      echo "   * - $top ($variant, $label)"
+      echo "     - not routed"
+      for column in 1 2 3 4 5; do
+        echo "     -"
+      done
+    } >>"$table"
     status=1
     continue
   fi
+  report=$unit_work/logs/asap7/$name/base/pnr_report.log
+  route_log=$unit_work/logs/asap7/$name/base/5_2_route.log
 
   cells=$(field "$report" "^cells " 2)
   macros=$(field "$report" "^macros " 2)
@@ -55,7 +73,7 @@ while read -r top variant label _; do
   # Wall time of elaboration, synthesis and layout together, and the peak of the three
   minutes=missing
   gigabytes=missing
-  steps=("$work/$name.elab.time" "$work/$name.synth.time" "$work/$name.time")
+  steps=("$unit_work/$name.elab.time" "$unit_work/$name.synth.time" "$unit_work/$name.time")
   if [ -f "${steps[0]}" ] && [ -f "${steps[1]}" ] && [ -f "${steps[2]}" ]; then
     minutes=$(awk '/^elapsed_s / {seconds += $2; n++} END {if (n == 3) printf "%.0f", seconds / 60; else print "missing"}' \
       "${steps[@]}")
@@ -92,7 +110,7 @@ while read -r top variant label _; do
       echo "     - $minutes min, $gigabytes GB"
     fi
   } >>"$table"
-done < <(grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}")
+done < <(grep -v "^#" syn/pnr_units.txt)
 
 cat "$rows"
 exit $status
