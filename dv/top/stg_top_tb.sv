@@ -492,6 +492,7 @@ module stg_top_tb;
       last_flip_edge = cycle + 1;
     end
     observe();
+    record_cycle();
     if (core_start === 1'b1 && model_on && !dsp_reset_hold) take_start();
 
     next_block(data, slice, valid);
@@ -507,6 +508,56 @@ module stg_top_tb;
 
   // Outputs are read and inputs driven half a cycle away from the sampling edge
   always @(negedge clk_dsp) dsp_cycle();
+
+  // RECORDING FOR THE GATE-LEVEL REPLAY
+  // With +record=<prefix> the first +record_cycles DSP cycles are written out: every change of
+  // the design's inputs and pclk with its time in ps (<prefix>.in), and on every cycle the
+  // values the model expects and the APB outputs of the design (<prefix>.exp).
+  string record_prefix = "";
+  int record_inputs = 0;
+  int record_expected = 0;
+  longint record_cycles = 4000;
+
+  initial begin
+    if ($value$plusargs("record=%s", record_prefix)) begin
+      void'($value$plusargs("record_cycles=%d", record_cycles));
+      record_inputs   = $fopen({record_prefix, ".in"}, "w");
+      record_expected = $fopen({record_prefix, ".exp"}, "w");
+      if (record_inputs == 0 || record_expected == 0) $fatal(1, "cannot open %s.*", record_prefix);
+      // Every input once, after the values set at time 0 and before the first clock edge
+      #1ps record_input_change();
+    end
+  end
+
+  function automatic void record_input_change();
+    if (record_inputs == 0) return;
+    $fwrite(record_inputs, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+            longint'($realtime * 1000.0), pclk, rst_dsp_n, apb.presetn, apb.paddr, apb.psel,
+            apb.penable, apb.pwrite, apb.pwdata, apb.pstrb, apb.pprot, adc_data, adc_slice,
+            adc_valid);
+  endfunction
+
+  always
+    @(pclk, rst_dsp_n, apb.presetn, apb.paddr, apb.psel, apb.penable, apb.pwrite, apb.pwdata,
+      apb.pstrb, apb.pprot, adc_data, adc_slice, adc_valid)
+    record_input_change();
+
+  function automatic void record_cycle();
+    bit checked = model_on && model_live;
+    if (record_expected == 0) return;
+    $fwrite(record_expected, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h\n", cycle, checked,
+            checked ? model.exp_rx_valid : 1'b0, checked ? model.exp_rx_data : '0,
+            checked ? model.exp_rx_reliability : '0, checked ? model.exp_pi_code : '0,
+            checked ? model.exp_vga_code : '0, checked ? model.exp_ctle_code : '0,
+            checked ? model.exp_in_tag : 1'b0, core_work_set.mlse.enable, irq, apb.pready,
+            apb.pslverr, apb.prdata);
+    if (cycle >= record_cycles) begin
+      $fclose(record_inputs);
+      $fclose(record_expected);
+      record_inputs   = 0;
+      record_expected = 0;
+    end
+  endfunction
 
   always @(posedge clk_dsp)
     if (cycle > watchdog_limit) begin
