@@ -11,8 +11,10 @@ VVP ?= vvp
 
 gate_netlist = $(GATE_DIR)/synth/results/asap7/stg_pam4rx_$(1)_$(1)_$(GATE_LANES)/base/1_2_yosys.v
 
-.PHONY: gate
-gate: $(foreach v,$(GATE_VARIANTS),$(GATE_DIR)/reset_$(v).pass) $(GATE_DIR)/prbs31_sr.pass
+.PHONY: gate gate-replay-lr
+gate: $(foreach v,$(GATE_VARIANTS),$(GATE_DIR)/reset_$(v).pass) $(GATE_DIR)/prbs31_sr.pass \
+	$(GATE_DIR)/replay_lr.pass
+gate-replay-lr: $(GATE_DIR)/replay_lr.pass
 
 # NETLISTS
 # The netlists are those of make synth, with the two core wires that the top-level testbench
@@ -79,4 +81,39 @@ $(GATE_DIR)/prbs31_sr.pass: $(GATE_BENCH)/Vstg_top_tb
 	@tail -3 $(GATE_DIR)/prbs31_sr.log
 	grep -q PASSED $(GATE_DIR)/prbs31_sr.log
 	! grep -q FAILED $(GATE_DIR)/prbs31_sr.log
+	@touch $@
+
+# LR REPLAY AGAINST THE REFERENCE MODEL (Icarus)
+# The LR netlist is too large for a Verilator bench in the memory we have, and Icarus does not
+# take the classes of the top-level testbench. The RTL bench therefore runs the MLSE PRBS31
+# test, which must pass with the model agreeing on every cycle, and records its first
+# GATE_REPLAY_CYCLES cycles: every input change with its time, and per DSP cycle the model's
+# expected outputs and the APB outputs. The replay drives the netlist with those inputs and
+# compares every bit on every cycle.
+GATE_REPLAY_TEST := lr_prbs31_mlse
+GATE_REPLAY_CYCLES ?= 4000
+GATE_REPLAY := $(GATE_DIR)/replay_lr
+
+$(GATE_REPLAY).exp: $(BUILD)/top_lr$(GATE_LANES)/Vstg_top_tb dv/gate/gate.mk
+	@mkdir -p $(@D)
+	$< +TEST=$(GATE_REPLAY_TEST) +verilator+rand+reset+2 +verilator+seed+1 \
+		+verilator+coverage+file+$(GATE_REPLAY)_rtl.dat \
+		+record=$(GATE_REPLAY) +record_cycles=$(GATE_REPLAY_CYCLES) > $(GATE_REPLAY)_rtl.log 2>&1 \
+		|| (tail -5 $(GATE_REPLAY)_rtl.log; rm -f $@; false)
+	@grep "reference model:" $(GATE_REPLAY)_rtl.log
+	grep -q "reference model: [0-9]* cycles compared, 0 mismatches" $(GATE_REPLAY)_rtl.log
+	grep -q "TEST $(GATE_REPLAY_TEST) PASSED" $(GATE_REPLAY)_rtl.log
+	test "$$(wc -l < $@)" -eq $(GATE_REPLAY_CYCLES)
+
+$(GATE_REPLAY).vvp: dv/gate/stg_gate_replay_tb.v dv/gate/fakeregfile_128x64.v $(call gate_netlist,lr)
+	@mkdir -p $(@D)
+	$(IVERILOG) -g2012 -o $@ -s stg_gate_replay_tb $(wildcard $(GATE_CELL_DIR)/*RVT*.v) \
+		$(GATE_CELL_DIR)/empty.v $^ > $(GATE_REPLAY).compile.log 2>&1 \
+		|| (grep -v "sorry: ifnone" $(GATE_REPLAY).compile.log; false)
+
+$(GATE_REPLAY).pass: $(GATE_REPLAY).vvp $(GATE_REPLAY).exp
+	/usr/bin/time -f "elapsed_s %e peak_kb %M" -o $(GATE_REPLAY).time \
+		$(VVP) -n $< +replay=$(GATE_REPLAY) > $(GATE_REPLAY).log 2>&1
+	@grep -v "sorry: ifnone" $(GATE_REPLAY).log | tail -3
+	grep -q "^PASS" $(GATE_REPLAY).log
 	@touch $@
