@@ -58,10 +58,11 @@ foreach port [all_outputs] {
 # balanced at the top its neighbour's flops see it after the same latency. The port delays
 # of a unit are therefore taken from the clock at one of its own flops (the first by name).
 # That is the ideal edge before clock tree synthesis and the propagated latency of each
-# corner after it, 49 to 119 ps on the 140 flops of the loop filter. From the ideal edge
-# every hold path from an input needed the whole latency in buffers, and the hold repair
-# of the register file ran out of them. The repair still covers the skew between the
-# reference flop and the others. Variant tops keep the ideal edge.
+# corner after it (49 ps at the fast and up to 119 ps at the slow corner on the 140 flops of
+# the loop filter). From the ideal edge every hold path from an input needed the whole
+# latency in buffers, and the hold repair of the register file ran out of them. The repair
+# still covers the skew between the reference flop and the others. Variant tops keep the
+# ideal edge.
 proc reference_pin {clock} {
   set pins {}
   foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
