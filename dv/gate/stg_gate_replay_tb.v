@@ -196,6 +196,7 @@ module stg_gate_replay_tb;
 
   always @(negedge clk_dsp) begin
     cycle = cycle + 1;
+    if (cycle % 500 == 0) $display("replay: cycle %0d, %0d mismatches so far", cycle, mismatches);
     fields = $fscanf(
         expected,
         "%d %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
