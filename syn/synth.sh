@@ -8,6 +8,8 @@ mkdir -p "$work"
 work=$(cd "$work" && pwd)
 libs=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro_lib=$FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+# The RAM wrapper instantiates buffer cells, which the elaboration reads as black boxes
+buffer_lib=$(ls $libs/asap7sc7p5t_INVBUF_RVT_TT_nldm_*.lib*)
 keep=$(grep -v "^#" syn/keep.txt | tr '\n' ' ')
 status=0
 
@@ -38,7 +40,7 @@ for variant in $variants; do
   if [[ $steps == *" elab "* ]]; then
     SYN_TOP=$top SYN_PARAMS="LANES $lanes" SYN_KEEP="$keep" SYN_OUT=$elaborated \
       SYN_FILES="$(sed 's,^rtl/common/stg_ram_1r1w.sv,syn/stg_ram_1r1w.sv,' rtl/$top.f | tr '\n' ' ')" \
-      SYN_MACRO_LIBS=$macro_lib measure "$work/$name.elab.log" yosys -c syn/synth_elab.tcl
+      SYN_MACRO_LIBS="$macro_lib $buffer_lib" measure "$work/$name.elab.log" yosys -c syn/synth_elab.tcl
   fi
   kept=$(sed -n 's/^kept //p' "$work/$name.elab.log" 2>/dev/null)
   if [ -z "$kept" ]; then
@@ -76,8 +78,11 @@ for variant in $variants; do
     awk -f syn/stat_units.awk "$stat"
     for corner in SS FF; do
       awk -v corner=$corner '/^setup_wns/ {setup = $2} /^hold_wns/ {hold = $2}
-        END {printf "%s worst setup slack %s ps, worst hold slack %s ps\n", corner, setup == "" ? "missing" : setup, hold == "" ? "missing" : hold}' \
-        "$work/$name.sta_$corner.log"
+        /^slew_violations/ {slew = $2} /^capacitance_violations/ {load = $2}
+        END {
+          printf "%s worst setup slack %s ps, worst hold slack %s ps\n", corner, setup == "" ? "missing" : setup, hold == "" ? "missing" : hold
+          printf "%s slew violations %s, capacitance violations %s\n", corner, slew == "" ? "missing" : slew, load == "" ? "missing" : load
+        }' "$work/$name.sta_$corner.log"
       grep "^violation" "$work/$name.sta_$corner.log" | sed "s/^/$corner /"
     done
     for step in elab synth sta_SS sta_FF; do
@@ -88,7 +93,7 @@ done
 for variant in $variants; do
   summary=$work/stg_pam4rx_${variant}_${variant}_$lanes.txt
   cat "$summary"
-  if grep -q -e failed -e missing -e ' -[0-9]' "$summary"; then
+  if grep -q -e failed -e missing -e ' -[0-9]' -e 'slew violations [1-9]' -e 'capacitance violations [1-9]' "$summary"; then
     status=1
   fi
 done
