@@ -283,9 +283,11 @@ Findings of the ``regs_cdc`` proofs
 
    "HS-17", "high", "After APB resets close together a flag state can take a seen raised for the
    flag of an earlier state, and the refusal or service of a request that the last APB reset
-   forgot then answers the next request of its port.", "Not fixed in this tree. The fault lies
-   in the flag protocol, and its revision below is not built.", "``regs_cdc_answers_bmc`` fails
-   at step 36 and ``regs_cdc_answers`` is undecided (known failures)"
+   forgot then answers the next request of its port.", "Each side raises its flag twice after a
+   reset and ends only on a fresh seen (revision below).", "``ctl_*_apb_reset_twice_start``
+   (the counterexample replayed, failed on the single raise), ``regs_cdc_stale_*`` (no stale
+   acknowledge, proved), ``regs_cdc_fresh`` (proved), ``regs_cdc_answers_bmc`` (bounded, depth
+   40). The served answer of ``regs_cdc_answers`` is undecided (known failure)"
 
 Review of the acquisition revision
 ----------------------------------
@@ -374,8 +376,8 @@ Review of the flag handshake revision for HS-17
 The revision raises each in-reset flag twice after a reset, so that only a seen raised for a
 flag sampled after the reset ends the handshake. HS-18 to HS-21 were found while it was
 designed and HR-1 to HR-5 by its review, which ran the proofs on a scratch copy with the
-revision built in. The review let it go to RTL with these fixes. This tree does not
-implement it.
+revision built in. The review let it go to RTL with these fixes, and the RTL implements
+it with them.
 
 .. csv-table::
    :header: "id", "severity", "failing case", "fix", "covered by"
@@ -384,30 +386,29 @@ implement it.
    "HS-18", "high", "A seen that echoes a parity bit of the flag cannot tell the flags of two
    resets apart, because the bit starts at the same value after every reset.", "Raise the flag
    twice. Samples taken before a reset can set at most three levels of the seen after it, and
-   DONE needs four.", "not built"
+   DONE needs four.", "``regs_cdc_fresh``, ``ctl_*_apb_reset_twice_start``"
    "HS-19", "high", "The DSP flag state takes stale seens as well, so a fix of the APB flag
-   alone leaves the case of HS-3 open.", "Both flag states raise their flag twice.", "not built"
+   alone leaves the case of HS-3 open.", "Both flag states raise their flag twice.", "``regs_cdc_fresh`` (``a_dsp_own_flag``), ``stg_ctl_fresh_chk``"
    "HS-20", "medium", "The second raise lengthens every recovery bound by 8 Td + 8 Tp, and the
    cover points need 40 steps.", "Restate the bounds, ``READY_BOUND`` and the cover
-   depth.", "not built"
+   depth.", "``ctl_*`` ready bound of 24 edges, ``regs_cdc_cover``, ``regs_cdc_cover_long``"
    "HS-21", "low", "Between the two raises of the APB flag the DSP side is ready again.", "None,
-   because no request can be raised before the APB flag state is DONE.", "not built"
+   because no request can be raised before the APB flag state is DONE.", "``regs_cdc_safety``"
    "HR-1", "medium", "The seen that ends RAISED need not answer the second raise, so after DONE
    the ready bit can read 1, 0 and 1 again, and a write made after a read of 1 can return
    PSLVERR.", "State the rule as a fresh seen, and let software retry a write refused with
-   PSLVERR once ready reads 1 again.", "not built"
+   PSLVERR once ready reads 1 again.", "``ctl_*_apb_reset_twice_commit``, ``ctl_lr_apb_reset_twice_commit_pclk_equal``"
    "HR-2", "medium", "The answer properties stay unproved, and no depth is argued for the
    bounded runs.", "Keep both answer tasks as known failures until ``regs_cdc_answers`` is
-   proved, and give PDR the steps of the argument as safety properties.", "not built"
+   proved, and give PDR the steps of the argument as safety properties.", "``regs_cdc_fresh``, ``regs_cdc_stale_*``; ``regs_cdc_answers`` undecided (known failure)"
    "HR-3", "medium", "The proof plan leaves out the flag copy of the ``cdc`` task,
    ``regs_cdc_cover_long`` and the changed progress and cover bounds.", "Give the ``cdc`` copy
-   the round bit, set ``READY_BOUND`` to (48 + 19) x R and rerun both cover tasks.", "not built"
+   the round bit, set ``READY_BOUND`` to (48 + 19) x R and rerun both cover tasks.", "``cdc``, ``regs_cdc_cover``, ``regs_cdc_cover_long``; ``regs_cdc_progress`` undecided (known failure)"
    "HR-4", "low", "Two raises are enough only for ``SYNC_STAGES`` = 2, and nothing checks
-   it.", "Check ``SYNC_STAGES`` at elaboration, or derive the number of raises from it.", "not
-   built"
+   it.", "Check ``SYNC_STAGES`` at elaboration, or derive the number of raises from it.", "elaboration of both variants, which stops on ``$fatal`` for any other value"
    "HR-5", "low", "The flag state becomes five states in three flip-flops, and the present
    checks would pass a state that skipped one.", "Named state codes, with assertions on the
-   legal codes and their order.", "not built"
+   legal codes and their order.", "``a_flag_code``, ``a_flag_order``, ``a_flag_bits`` of the register file and commit controller checkers"
 
 Review of the tracking gear revision
 ------------------------------------
@@ -440,3 +441,49 @@ It went to RTL with these fixes.
    ``*160_inservice_commits_*``, ``make ser-channels``"
    "TG-6", "low", "Two statements on the tracking gear were wrong.", "Reworded in the
    specification (Clock recovery, Tracking gear).", "none"
+
+Review of the second AGC measure revision
+-----------------------------------------
+
+The second revision gated the AGC window on the closed count of an earlier block, with short
+windows in the AGC state and a wider band in TRACK. Its review sent it back, and the
+designer fixed the findings below before the RTL was written. The rule is in the
+specification (Input trim).
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "AGR-1", "high", "A -2 dB step in TRACK under noise closed the eye against the preset levels,
+   a few blocks still entered each window, so the idle count never saturated, the first step
+   came about 2,440 cycles late and lock fell.", "The idle count counts cycle windows in which
+   no gated window ended, and the idle step judges the cycle window's mean against the target
+   and dead band in both directions.", "``cdr_lr32_agc_level_down``,
+   ``cdr_lr32_agc_level_up``, ``*160_agc_step_down`` (the last fail, known issue)"
+   "AGR-2", "high", "An AGC state whose last step came late carried ``converging`` into TRACK,
+   and the first TRACK window judged the locked eye against the narrow band and
+   stepped.", "``converging`` is cleared on the first cycle of ``agc_track`` unless that cycle
+   steps.", "trim checker ``a_converging`` in ``trim16_random`` and the clock-recovery runs"
+   "AGR-3", "high", "With no signal in IDLE or FAIL the decisive up step wound ``vga_code`` to
+   63, from which the AGC state could not converge within ``t_agc``.", "A cycle window whose
+   mean is below ``sd_deassert`` never steps.", "the model comparison in ``trim16_random``; no
+   top-level dead-line run"
+   "AGR-4", "high", "On the 9 dB SR channel at -200 ppm from code 64, starting 5 steps high, the
+   blocks that pass the gate are those that fit the preset levels, so the gain reads in band
+   about 1 dB high and the loop does not lock.", "None found in the time (known
+   issue).", "``cdr_sr160_agc_bringup_9db_m200`` (known failure)"
+   "AGR-5", "medium", "IDLE and FAIL used the short windows and the narrow band, which stepped
+   112 to 439 times in 200,000 cycles.", "The short windows follow ``agc_fast``, which the
+   sequencer drives in the AGC state only.", "sequencer checker ``a_agc_track``,
+   ``trim16_random``"
+   "AGR-6", "medium", "The revision's figures came from a prototype whose skip, band, signal test
+   and field sets differed from its text.", "The rule was built as written and the bring-up
+   matrix repeated on it.", "``cdr_*160_agc_bringup_*``; trim checker ``a_gate_tag``,
+   ``a_gate_enter``, ``a_skip_no_entry``"
+   "AGR-7", "medium", "The skip assumed that the block captured on the edge after a step carries
+   the new gain.", "The ``vga_code`` port row requires it of the front end, and the skip has
+   one cycle of margin. No field was added.", "none, no VGA model with delay"
+   "AGR-8", "low", "A commit of ``agc_ungated`` left open which path steps when a gated window of
+   the old set and a cycle window of the new set end on one cycle.", "At most one window is
+   judged on a cycle, the gated one if it ends.", "trim checker ``a_vga_step``,
+   ``trim16_random`` with random ``agc_ungated`` commits"
