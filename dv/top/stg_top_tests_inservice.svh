@@ -514,6 +514,12 @@ task automatic test_inservice_abort(variant_e variant);
   end while (status[0] && cycle - raised < REACQUIRE_LIMIT);
   expect_that(!status[0], "the COEF commit ends");
   ended = cycle;
+
+  // The abort can cross back between a snapshot and the status read, so one more snapshot
+  // shows the state the abort came from
+  seq_read(view);
+  if (!view.lock && lock_lost < 0) lock_lost = cycle;
+  if (view.state != SEQ_TRACK && left_track < 0) left_track = cycle;
   $display("COEF commit raised on cycle %0d, its flip due on edge %0d; lock low seen on cycle %0d, TRACK left (state %0d) seen on cycle %0d; the commit ended on cycle %0d with result %0d, %0d flips meanwhile",
            raised, boundary, lock_lost, view.state, left_track, ended, status[2:1],
            flips_seen - flips);
