@@ -551,7 +551,9 @@ task automatic test_inservice_abort(variant_e variant);
   steady_errors(errors);
   $display("after re-acquisition: %0d errors in %0d cycles, %0d before the slip", errors,
            STEADY_CYCLES, reference);
-  expect_that(reference >= MIN_REFERENCE_ERRORS, $sformatf("%0d reference errors", reference));
+  expect_that(reference >= reference_minimum(), $sformatf(
+              "%0d reference errors, at least %0d needed at %0d lanes", reference,
+              reference_minimum(), LANES));
   expect_that(errors <= 2 * reference, $sformatf(
               "%0d errors after re-acquisition, more than twice the %0d before", errors, reference));
 endtask
