@@ -13,14 +13,19 @@ corners. ``make synth`` synthesizes a whole variant (``SYNTH_LANES``, 160 by def
 linked netlist at both corners with ``clk_dsp`` at 332.03 MHz and ``pclk`` at 200 MHz.
 Both use ideal clocks and no wires, so their slack is not a layout result.
 
-* LR timing at 160 lanes needs about 13.5 GB. ``make synth`` runs each step under a 16 GB
+* LR timing at 160 lanes needs about 13.4 GB. ``make synth`` runs each step under a 16 GB
   address space limit, and ``SYNTH_STEPS=sta`` repeats the timing alone on the last
-  netlist. SR synthesis took 45 minutes and 3.8 GB for timing, LR 45 minutes and 13.5 GB.
+  netlist. SR synthesis took 45 minutes and 3.8 GB for timing. LR took 27 minutes of
+  synthesis and 13.4 GB for timing on this tree.
 * The FFE taps and window select, the trim's zeroing valid and the decode's output valid,
   order fields and (LR) source and precoding enables have one register copy per 16 lanes,
   kept through synthesis like the slicer's set-derived registers. Without them every FFE
-  coefficient bit drove all 160 lanes, far beyond the slew and load limits. The LR figures
-  of ``make synth`` were not rerun with the copies.
+  coefficient bit drove all 160 lanes, far beyond the slew and load limits. Each FFE input
+  sample still drives 24 lanes from one gate, which gives the 70,121 slew violations (up to
+  761 ps against 320 ps) and all but one of the 420 capacitance violations of the LR run.
+* ``make synth`` counts the slew and capacitance violations at each corner and fails on
+  any. The histogram macro's write mask is buffered in groups of four pins in
+  ``syn/stg_ram_1r1w.sv``.
 * In SR the precoding enable is still read combinationally from the set of the slicer's
   output tag, and the 160-lane input register zeroes the block with ``adc_valid`` straight
   from its port.
@@ -44,7 +49,9 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
    "MLSE decision", "", "10 x 13,402, 1,570.3"
    "total", "1,369,971, 167,608.1", "4,896,278, 631,229.7"
 
-The LR column predates the FFE register copies. The MLSE product trees take about 4,900
+The LR column predates the FFE register copies. This tree synthesizes LR to 4,859,464
+cells and 616,785.2 µm² (``make synth VARIANTS=lr``), and the SR column was not rerun. The
+MLSE product trees take about 4,900
 cells per product. Their first stage holds two min-plus levels and the second the octet
 level and the edge minimum, so there is no register between single levels left to remove.
 Of the 10,464 cells of the metric line, 3,072 are buffers on its output ports.
@@ -73,29 +80,26 @@ folders.
 * A unit port can meet logic of the neighbouring unit on both sides, so the SDC gives each
   side half the DSP period. The variant tops and the APB ports keep 10 percent. A port whose
   far end is a register can take an uneven split from the SDC's port budget table, keyed by
-  design and port, whose two ends add up to one period. The table holds ``sw_abort``, which
-  the sequencer launches from a register and the register file passes through the flip
-  decision to ``flip`` and ``seq_flip``.
+  design and port, whose two ends add up to one period. The table holds ``sw_abort``, the
+  register file's ``rst_dsp_n``, and the ``offset``, ``gain`` and ``trimmed`` ports between
+  the trim lane group and the trim tracking, each with its reason.
+* The port delays of a unit are taken from the clock at one of its own flops
+  (``-reference_pin``), because once the trees are balanced at the top the neighbour's
+  flops see the clock after the same latency. Measured on the loop filter, that latency is
+  49 ps at BC and up to 119 ps at WC. The variant tops keep the ideal edge.
 * Slack is that of the routed design with extracted parasitics and propagated clocks at WC
   (SS libraries) and BC (FF libraries). DRC is the detailed router's final violation count,
   and a net with two or more pins but no wire counts as unrouted. The report lists the worst
   path from an input port to each output port (``through`` lines of ``pnr_report.log``).
 
-The layout table of the README was not rerun on this tree for any unit. The changes since
-do not touch the units in it, and for the SR FFE lane and the monitors the synthesized
-netlists were compared and are identical.
-
-Two units fail:
-
-* ``stg_regs_flat`` stops in clock tree synthesis. The hold repair starts at -303.8 ps on
-  4,554 endpoints, inserts 7,924 buffers and stops at the flow's buffer limit (RSZ-0060)
-  with -96.6 ps left. The minimum input delay of 20 ps is taken from the ideal clock edge,
-  while the unit's flops see the clock after its tree, so every short input path needs the
-  tree's latency in buffers. Its setup slack after placement is +421.5 ps at WC.
-* ``stg_trim_lanes`` misses setup by 1,252.5 ps at WC on the path from ``offset`` through
-  the offset subtraction and the slice logic to ``trimmed``, about 1,250 ps of logic that the
-  even split leaves no time for. ``offset`` comes from the tracking registers of
-  ``stg_trim_track``, so it needs a port budget or a register.
+The layout table of the README holds the units routed on this tree. The decode unit, both
+FFE lanes, the monitors and the MLSE decision unit and metric chunk were routed with no DRC
+violation and positive slack on earlier trees, before the port delays were taken from the
+unit's own clock, and were not laid out again. Under the clock-referenced delays the
+register file leaves clock tree synthesis with no hold violation, where the ideal edge had
+left 4,554 endpoints that the hold repair could not fix within the flow's buffer limit, but
+its layout was not completed. The LR adaptation, routed under the ideal edge, retimes at
+-26.4 ps of WC setup under the new delays.
 
 The sequencer's end of ``sw_abort`` was timed on its synthesized netlist only, at +203 ps
 of slow-corner setup slack (OpenSTA with ``syn/sta.tcl``). Each trim part synthesizes to
@@ -117,3 +121,8 @@ model in ``dv/gate``.
   Liberty views, and the SR top-level testbench runs ``sr_prbs31`` on the netlist with its
   reference model. The bench takes about 9 minutes and 4.3 GB to Verilate and 28 minutes to
   compile on two jobs. No LR bench is built on the netlist.
+* ``make gate-replay-lr`` replays an LR run on the netlist in Icarus. The RTL bench runs
+  ``lr_prbs31_mlse`` with the reference model agreeing on every cycle and records every
+  input change and, per cycle, the model's outputs. The replay drives the netlist with
+  those inputs and compares every output bit. It runs at well under one cycle per second on
+  a loaded machine.
