@@ -97,7 +97,8 @@ def main():
         ]
     rows = [line for line in existing if not line.startswith(("#", "id\t"))]
     taken = {line.split("\t")[2] for line in rows}
-    next_id = len(rows) + 1
+    # Number on from the largest id, because rows leave the table and the row count repeats ids
+    next_id = max((int(line.split("\t")[0].lstrip("M")) for line in rows), default=0) + 1
 
     for klass, count in (("control", args.control), ("data", args.data)):
         pool = [row for row in candidates(args.files, klass) if row not in taken]
