@@ -734,23 +734,12 @@ package stg_ctl_tb_pkg;
           if (inflight.abort_allowed) active_clear_pending = 1;
         end
         done_count++;
-      end else if (seen_result == RESULT_ABORTED) begin
-        if (!inflight.abort_allowed)
-          error($sformatf(
-                "commit %0d reported ABORTED with no DSP reset or sequencer abort", inflight.id));
-        aborted_count++;
       end else begin
-        error($sformatf("commit %0d ended with result NONE", inflight.id));
+        count_undone_end(inflight, seen_result);
       end
-      inflight.ended = 1;
       result = seen_result;
       result_known = 1;
-      last_mask = inflight.mask;
-      bank_locked[0] = 0;
-      bank_locked[1] = 0;
-      shadow_locked = 0;
-      inflight = null;
-      busy_tail = 1;
+      release_inflight();
     endfunction
 
     // A lock was seen released, or a new COMMIT accepted, before the result was read
@@ -760,14 +749,30 @@ package stg_ctl_tb_pkg;
         error($sformatf("commit %0d seen ended before it may end", inflight.id));
       unresolved = inflight;
       reset_after_unresolved = 0;
-      inflight.ended = 1;
       result_known = 0;
+      release_inflight();
+    endfunction
+
+    function void release_inflight();
+      inflight.ended = 1;
       last_mask = inflight.mask;
       bank_locked[0] = 0;
       bank_locked[1] = 0;
       shadow_locked = 0;
       inflight = null;
       busy_tail = 1;
+    endfunction
+
+    // An ABORTED end is counted, and a NONE end is an error
+    function void count_undone_end(stg_ctl_commit commit, commit_result_e seen_result);
+      if (seen_result == RESULT_ABORTED) begin
+        if (!commit.abort_allowed)
+          error($sformatf(
+                "commit %0d reported ABORTED with no DSP reset or sequencer abort", commit.id));
+        aborted_count++;
+      end else begin
+        error($sformatf("commit %0d ended with result NONE", commit.id));
+      end
     endfunction
 
     // Settles the result and active bank of an end seen without its result
@@ -782,13 +787,8 @@ package stg_ctl_tb_pkg;
           active_clear_pending = unresolved.abort_allowed || reset_after_unresolved;
         end
         done_count++;
-      end else if (seen_result == RESULT_ABORTED) begin
-        if (!unresolved.abort_allowed)
-          error($sformatf(
-                "commit %0d reported ABORTED with no DSP reset or sequencer abort", unresolved.id));
-        aborted_count++;
       end else begin
-        error($sformatf("commit %0d ended with result NONE", unresolved.id));
+        count_undone_end(unresolved, seen_result);
       end
       result = seen_result;
       result_known = 1;
