@@ -244,43 +244,45 @@ module regs_cdc_fv (
   reg dsp_flag_g = 1'b0;
   reg apb_round_g = 1'b0;
   reg dsp_round_g = 1'b0;
-  reg [1:0] apb_seen_first_tag_q = 2'b00;  // DSP side, first stage of apb_rst_flag
-  reg [1:0] apb_seen_second_tag_q = 2'b00;
-  reg [1:0] apb_seen_tag_q = 2'b00;  // apb_rst_seen
-  reg [1:0] apb_answer_first_tag_q = 2'b00;  // configuration side, first stage of apb_rst_seen
-  reg [1:0] apb_answer_tag_q = 2'b00;
-  reg [1:0] dsp_seen_first_tag_q = 2'b00;  // configuration side, first stage of dsp_rst_flag
-  reg [1:0] dsp_seen_second_tag_q = 2'b00;
-  reg [1:0] dsp_seen_tag_q = 2'b00;  // dsp_rst_seen
-  reg [1:0] dsp_answer_first_tag_q = 2'b00;  // DSP side, first stage of dsp_rst_seen
-  reg [1:0] dsp_answer_tag_q = 2'b00;
   reg request_since_q = 1'b0;  // a request raised since the last APB reset
+  wire apb_seen_rise;
+  wire [1:0] apb_seen_second_tag_q;  // DSP side, second stage of apb_rst_flag
+  wire [1:0] apb_answer_tag_q;  // configuration side, second stage of apb_rst_seen
+  wire dsp_seen_rise;
+  wire [1:0] dsp_seen_second_tag_q;  // configuration side, second stage of dsp_rst_flag
+  wire [1:0] dsp_answer_tag_q;  // DSP side, second stage of dsp_rst_seen
 
-  wire [1:0] apb_sample_tag = {rst_dsp_n_g, rst_dsp_n_g && apb_flag_g && !apb_round_g};
-  wire [1:0] apb_seen_first_tag = apb_reset ? 2'b00 : !edge_dsp ? apb_seen_first_tag_q :
-      (apb_flag_first == apb_flag_g) ? apb_sample_tag : apb_seen_first_tag_q;
-  wire [1:0] apb_seen_second_tag = apb_reset ? 2'b00 : !edge_dsp ? apb_seen_second_tag_q :
-      rst_dsp_n_g ? apb_seen_first_tag_q : 2'b00;
-  wire apb_seen_rise = dsp_live && apb_seen && !apb_seen_g;
-  wire [1:0] apb_seen_tag = apb_reset ? 2'b00 :
-      apb_seen_rise ? apb_seen_second_tag_q : apb_seen_tag_q;
-  wire [1:0] apb_answer_first_tag = apb_reset ? 2'b00 : !edge_apb ? apb_answer_first_tag_q :
-      (apb_seen_first == apb_seen_g) ? apb_seen_tag_q : apb_answer_first_tag_q;
-  wire [1:0] apb_answer_tag = apb_reset ? 2'b00 :
-      edge_apb ? apb_answer_first_tag_q : apb_answer_tag_q;
+  regs_cdc_fresh_tags u_apb_tags (
+      .clear(apb_reset),
+      .flag_edge(edge_apb),
+      .seen_edge(edge_dsp),
+      .seen_rst_n_g(rst_dsp_n_g),
+      .flag_g(apb_flag_g),
+      .round_g(apb_round_g),
+      .flag_first(apb_flag_first),
+      .seen(apb_seen),
+      .seen_g(apb_seen_g),
+      .seen_first(apb_seen_first),
+      .seen_rise(apb_seen_rise),
+      .seen_second_tag_q(apb_seen_second_tag_q),
+      .answer_tag_q(apb_answer_tag_q)
+  );
 
-  wire [1:0] dsp_sample_tag = {presetn_g, presetn_g && dsp_flag_g && !dsp_round_g};
-  wire [1:0] dsp_seen_first_tag = dsp_reset ? 2'b00 : !edge_apb ? dsp_seen_first_tag_q :
-      (dsp_flag_first == dsp_flag_g) ? dsp_sample_tag : dsp_seen_first_tag_q;
-  wire [1:0] dsp_seen_second_tag = dsp_reset ? 2'b00 : !edge_apb ? dsp_seen_second_tag_q :
-      presetn_g ? dsp_seen_first_tag_q : 2'b00;
-  wire dsp_seen_rise = apb_live && dsp_seen && !dsp_seen_g;
-  wire [1:0] dsp_seen_tag = dsp_reset ? 2'b00 :
-      dsp_seen_rise ? dsp_seen_second_tag_q : dsp_seen_tag_q;
-  wire [1:0] dsp_answer_first_tag = dsp_reset ? 2'b00 : !edge_dsp ? dsp_answer_first_tag_q :
-      (dsp_seen_first == dsp_seen_g) ? dsp_seen_tag_q : dsp_answer_first_tag_q;
-  wire [1:0] dsp_answer_tag = dsp_reset ? 2'b00 :
-      edge_dsp ? dsp_answer_first_tag_q : dsp_answer_tag_q;
+  regs_cdc_fresh_tags u_dsp_tags (
+      .clear(dsp_reset),
+      .flag_edge(edge_dsp),
+      .seen_edge(edge_apb),
+      .seen_rst_n_g(presetn_g),
+      .flag_g(dsp_flag_g),
+      .round_g(dsp_round_g),
+      .flag_first(dsp_flag_first),
+      .seen(dsp_seen),
+      .seen_g(dsp_seen_g),
+      .seen_first(dsp_seen_first),
+      .seen_rise(dsp_seen_rise),
+      .seen_second_tag_q(dsp_seen_second_tag_q),
+      .answer_tag_q(dsp_answer_tag_q)
+  );
 
   // Flag states leaving FLUSH and RAISED on this edge, with the tag of the seen they read
   wire apb_flush_end = apb_live && apb_flag_g && !apb_flag && !apb_done;
@@ -293,16 +295,6 @@ module regs_cdc_fv (
     dsp_flag_g <= dsp_flag;
     apb_round_g <= apb_round;
     dsp_round_g <= dsp_round;
-    apb_seen_first_tag_q <= apb_seen_first_tag;
-    apb_seen_second_tag_q <= apb_seen_second_tag;
-    apb_seen_tag_q <= apb_seen_tag;
-    apb_answer_first_tag_q <= apb_answer_first_tag;
-    apb_answer_tag_q <= apb_answer_tag;
-    dsp_seen_first_tag_q <= dsp_seen_first_tag;
-    dsp_seen_second_tag_q <= dsp_seen_second_tag;
-    dsp_seen_tag_q <= dsp_seen_tag;
-    dsp_answer_first_tag_q <= dsp_answer_first_tag;
-    dsp_answer_tag_q <= dsp_answer_tag;
     if (apb_reset) request_since_q <= 1'b0;
     else if (request_any) request_since_q <= 1'b1;
   end
@@ -603,4 +595,45 @@ module regs_cdc_fv (
     end
   end
 `endif
+endmodule
+
+// Tags of one flag on the seen side's synchronizer and seen, and of that seen on its way back
+// through the flag side's synchronizer. A reset of the flag's side clears every tag.
+module regs_cdc_fresh_tags (
+    input wire clear,  // reset edge of the flag's side
+    input wire flag_edge,
+    input wire seen_edge,
+    input wire seen_rst_n_g,  // reset of the seen's side on the last step
+    input wire flag_g,
+    input wire round_g,
+    input wire flag_first,  // first stage of the flag on the seen's side
+    input wire seen,
+    input wire seen_g,
+    input wire seen_first,  // first stage of the seen on the flag's side
+    output wire seen_rise,
+    output reg [1:0] seen_second_tag_q = 2'b00,
+    output reg [1:0] answer_tag_q = 2'b00
+);
+  reg [1:0] seen_first_tag_q = 2'b00;
+  reg [1:0] seen_tag_q = 2'b00;
+  reg [1:0] answer_first_tag_q = 2'b00;
+
+  wire [1:0] sample_tag = {seen_rst_n_g, seen_rst_n_g && flag_g && !round_g};
+  wire [1:0] seen_first_tag = clear ? 2'b00 : !seen_edge ? seen_first_tag_q :
+      (flag_first == flag_g) ? sample_tag : seen_first_tag_q;
+  wire [1:0] seen_second_tag = clear ? 2'b00 : !seen_edge ? seen_second_tag_q :
+      seen_rst_n_g ? seen_first_tag_q : 2'b00;
+  assign seen_rise = seen_edge && seen_rst_n_g && seen && !seen_g;
+  wire [1:0] seen_tag = clear ? 2'b00 : seen_rise ? seen_second_tag_q : seen_tag_q;
+  wire [1:0] answer_first_tag = clear ? 2'b00 : !flag_edge ? answer_first_tag_q :
+      (seen_first == seen_g) ? seen_tag_q : answer_first_tag_q;
+  wire [1:0] answer_tag = clear ? 2'b00 : flag_edge ? answer_first_tag_q : answer_tag_q;
+
+  always @($global_clock) begin
+    seen_first_tag_q <= seen_first_tag;
+    seen_second_tag_q <= seen_second_tag;
+    seen_tag_q <= seen_tag;
+    answer_first_tag_q <= answer_first_tag;
+    answer_tag_q <= answer_tag;
+  end
 endmodule
