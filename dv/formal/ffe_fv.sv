@@ -20,14 +20,15 @@ module ffe_fv
   localparam int unsigned DEPTH = 2 * SPAN;  // block b - B, block b + B being the input
   localparam int unsigned WINDOW = LANES + NT - 1;
   localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
+  localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1;
   localparam int unsigned SAMPLES = (DEPTH + 1) * LANES;
 
   typedef coef_t [NT-1:0] taps_t;
 
-  logic  [     WINDOW-1:0][SAMPLE_W-1:0] window;
-  coef_t [LANE_GROUPS-1:0][      NT-1:0] coef;
-  logic                                  block_valid;
-  logic                                  block_tag;
+  logic  [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window;
+  coef_t [LANE_GROUPS-1:0][          NT-1:0]               coef;
+  logic                                                    block_valid;
+  logic                                                    block_tag;
 
   stg_ffe_window_flat #(
       .LANES  (LANES),
@@ -97,12 +98,13 @@ module ffe_fv
   // Block b entered SPAN cycles ago. Its window starts M samples after the oldest of the NT - 1
   // samples before it, and its taps and SHAPE are those of its set on the edge at which block
   // b + B - 1 entered, which was the last edge.
-  logic                                   valid_ref;
-  logic       [ WINDOW-1:0][SAMPLE_W-1:0] window_ref;
-  taps_t                                  coef_ref;
-  logic       [SAMPLES-1:0][SAMPLE_W-1:0] samples;
-  shape_grp_t                             shape;
-  taps_t                                  taps;
+  logic                                                         valid_ref;
+  logic       [     WINDOW-1:0][    SAMPLE_W-1:0]               window_ref;
+  logic       [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] group_ref;  // lane group copies
+  taps_t                                                        coef_ref;
+  logic       [    SAMPLES-1:0][    SAMPLE_W-1:0]               samples;
+  shape_grp_t                                                   shape;
+  taps_t                                                        taps;
 
   always_comb begin
     int position;
@@ -117,6 +119,12 @@ module ffe_fv
       position = SPAN * LANES - (NT - 1) + index + int'(shape.main);
       window_ref[index] = samples[position];
     end
+    for (int group = 0; group < LANE_GROUPS; group++) begin
+      for (int entry = 0; entry < GROUP_WINDOW; entry++) begin
+        position = group * COPY_LANES + entry;
+        group_ref[group][entry] = (position < WINDOW) ? window_ref[position] : '0;
+      end
+    end
     for (int tap = 0; tap < NT; tap++) begin
       coef_ref[tap] = (tap < int'(shape.ntaps)) ? taps[tap] : '0;
     end
@@ -124,12 +132,12 @@ module ffe_fv
 
   // PROPERTIES
   // Once every block the reference reads entered after the reset. Every lane group holds its
-  // own copy of the taps.
+  // own copy of the taps and of its part of the window.
   always_comb begin
     if (rst_dsp_n && run_q > 8'(DEPTH)) begin
       a_valid : assert (block_valid == valid_ref);
       a_tag : assert (block_tag == tag_line[SPAN]);
-      a_window : assert (window == window_ref);
+      a_window : assert (window == group_ref);
       a_coef : assert (coef == {LANE_GROUPS{coef_ref}});
     end
   end

@@ -3,24 +3,24 @@
 module stg_ffe_window_flat
   import stg_pkg::*;
 #(
-    parameter  int unsigned LANES       = 16,
-    parameter  variant_e    VARIANT     = VARIANT_LR,
-    localparam int unsigned NT          = ntaps(VARIANT),
-    localparam int unsigned WINDOW      = LANES + NT - 1,
-    localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES
+    parameter  int unsigned LANES        = 16,
+    parameter  variant_e    VARIANT      = VARIANT_LR,
+    localparam int unsigned NT           = ntaps(VARIANT),
+    localparam int unsigned LANE_GROUPS  = (LANES + COPY_LANES - 1) / COPY_LANES,
+    localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1
 ) (
-    input  logic                                  clk_dsp,
-    input  logic                                  rst_dsp_n,
-    input  logic                                  in_valid,
-    input  logic                                  in_tag,
-    input  logic  [      LANES-1:0][SAMPLE_W-1:0] in_data,
-    input  set_t                                  set0,
-    input  set_t                                  set1,
-    input  logic                                  work_tag,
-    output logic  [     WINDOW-1:0][SAMPLE_W-1:0] window,
-    output coef_t [LANE_GROUPS-1:0][      NT-1:0] coef,
-    output logic                                  block_valid,
-    output logic                                  block_tag
+    input  logic                                                    clk_dsp,
+    input  logic                                                    rst_dsp_n,
+    input  logic                                                    in_valid,
+    input  logic                                                    in_tag,
+    input  logic  [      LANES-1:0][    SAMPLE_W-1:0]               in_data,
+    input  set_t                                                    set0,
+    input  set_t                                                    set1,
+    input  logic                                                    work_tag,
+    output logic  [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window,
+    output coef_t [LANE_GROUPS-1:0][          NT-1:0]               coef,
+    output logic                                                    block_valid,
+    output logic                                                    block_tag
 );
 
   function automatic set_t in_range(set_t set);

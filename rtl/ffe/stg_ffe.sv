@@ -13,12 +13,12 @@ module stg_ffe
 );
 
   localparam int unsigned NT = ntaps(VARIANT);
-  localparam int unsigned WINDOW = LANES + NT - 1;
   localparam int unsigned PIPE = ffe_pipe(VARIANT);
   localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
+  localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1;
 
   // WINDOW
-  logic [WINDOW-1:0][SAMPLE_W-1:0] window;
+  logic [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window;
   coef_t [LANE_GROUPS-1:0][NT-1:0] coef;
   logic block_valid;
   logic block_tag;
@@ -38,12 +38,15 @@ module stg_ffe
   );
 
   // LANES
-  // Lane k reads window samples k .. k + NT - 1, and tap j meets sample k + NT - 1 - j.
+  // Lane k reads window samples k .. k + NT - 1 from its group's copy, and tap j meets
+  // sample k + NT - 1 - j.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned GROUP = lane / COPY_LANES;
+    localparam int unsigned OFFSET = lane % COPY_LANES;
     logic [NT-1:0][SAMPLE_W-1:0] samples;
 
     for (genvar tap = 0; tap < NT; tap++) begin : g_tap
-      assign samples[tap] = window[lane+NT-1-tap];
+      assign samples[tap] = window[GROUP][OFFSET+NT-1-tap];
     end
 
     stg_ffe_lane #(
@@ -51,7 +54,7 @@ module stg_ffe
     ) u_lane (
         .clk_dsp(clk_dsp),
         .samples(samples),
-        .coef(coef[lane/COPY_LANES]),
+        .coef(coef[GROUP]),
         .y(out_blk.data[lane])
     );
   end

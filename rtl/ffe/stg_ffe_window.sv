@@ -5,19 +5,20 @@ module stg_ffe_window
     parameter int unsigned LANES = 160,
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
-    localparam int unsigned WINDOW = LANES + NT - 1,
-    localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES
+    localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES,
+    localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
     stg_blk_if.dst in_blk,
     stg_set_if.stage sets,
-    output logic [WINDOW-1:0][SAMPLE_W-1:0] window,  // window[0] is the oldest sample
+    output logic [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window,  // per lane group
     output coef_t [LANE_GROUPS-1:0][NT-1:0] coef,  // per lane group, j >= N cleared
     output logic block_valid,
     output logic block_tag
 );
 
+  localparam int unsigned WINDOW = LANES + NT - 1;
   localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
   localparam int unsigned HISTORY = LANES * SPAN + NT - 1;  // stored samples
   localparam int unsigned BUFFER = LANES + 2 * (NT - 1);
@@ -97,7 +98,7 @@ module stg_ffe_window
   // WINDOW SELECT
   // Logarithmic shifter, largest step first. A main cursor past NT - 1 shifts in zeros.
   // Each stage spreads its entries evenly over the select copies.
-  for (genvar step = 0; step <= SELECT_W; step++) begin : g_shift
+  for (genvar step = 0; step < SELECT_W; step++) begin : g_shift
     localparam int unsigned WIDTH = WINDOW + 2 ** (SELECT_W - step) - 1;
     logic [WIDTH-1:0][SAMPLE_W-1:0] shifted;
 
@@ -122,6 +123,22 @@ module stg_ffe_window
     end
   end
 
-  assign window = g_shift[SELECT_W].shifted;
+  // LAST STEP PER LANE GROUP
+  // Entry e of group g is window sample g * COPY_LANES + e, oldest first. Every group gets
+  // its own copy of the last step, selected by its own copy of the cursor, because a shared
+  // window sample would drive all NT lanes that read it. An entry past the window is read
+  // by no lane.
+  for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
+    for (genvar entry = 0; entry < GROUP_WINDOW; entry++) begin : g_entry
+      localparam int unsigned INDEX = group * COPY_LANES + entry;
+
+      if (INDEX < WINDOW) begin : g_sample
+        assign window[group][entry] = main_q[group][0] ? g_shift[SELECT_W-1].shifted[INDEX+1]
+                                                       : g_shift[SELECT_W-1].shifted[INDEX];
+      end else begin : g_pad
+        assign window[group][entry] = '0;
+      end
+    end
+  end
 
 endmodule
