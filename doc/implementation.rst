@@ -20,9 +20,18 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
 * The FFE taps and window select, the trim's zeroing valid and the decode's output valid,
   order fields and (LR) source and precoding enables have one register copy per 16 lanes,
   kept through synthesis like the slicer's set-derived registers. Without them every FFE
-  coefficient bit drove all 160 lanes, far beyond the slew and load limits. Each FFE input
-  sample still drives 24 lanes from one gate, which gives the 70,121 slew violations (up to
-  761 ps against 320 ps) and all but one of the 420 capacitance violations of the LR run.
+  coefficient bit drove all 160 lanes, far beyond the slew and load limits.
+* Every lane group also has its own copy of the last step of the FFE window select, driven
+  by its own select copy, so a window sample drives at most 16 lanes instead of up to 24.
+  The 160-lane LR run above predates these copies. Its 70,121 slew violations (up to 761 ps
+  against 320 ps) and all but one of its 420 capacitance violations were on window samples.
+  At 32 lanes (``make synth SYNTH_LANES=32 VARIANTS=lr``) the copies took SS from 11,369
+  slew and 36 capacitance violations to 7,980 and 0, and FF from 3,685 and 65 to none.
+* The remaining SS slew violations are all on window samples. The mapper does not see the
+  lane loads behind the kept lane module and maps the last step to AO21x1 cells, which
+  reach 555 ps on 16 lanes and 339 ps on 8. The tap copies are DFFHQx4 registers and drive
+  16 lanes within the limits, but the window has no register between its select and the
+  lanes.
 * ``make synth`` counts the slew and capacitance violations at each corner and fails on
   any. The histogram macro's write mask is buffered in groups of four pins in
   ``syn/stg_ram_1r1w.sv``.
@@ -49,8 +58,9 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
    "MLSE decision", "", "10 x 13,402, 1,570.3"
    "total", "1,369,971, 167,608.1", "4,896,278, 631,229.7"
 
-The LR column predates the FFE register copies. This tree synthesizes LR to 4,859,464
-cells and 616,785.2 µm² (``make synth VARIANTS=lr``), and the SR column was not rerun. The
+The LR column predates the FFE register copies. With the register copies but before the
+window's group copies, LR synthesized to 4,859,464 cells and 616,785.2 µm² (``make synth
+VARIANTS=lr``). Neither variant was rerun at 160 lanes with the window's group copies. The
 MLSE product trees take about 4,900
 cells per product. Their first stage holds two min-plus levels and the second the octet
 level and the edge minimum, so there is no register between single levels left to remove.

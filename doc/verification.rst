@@ -237,8 +237,9 @@ undecided TIMEOUT. Such a task is reported as a known failure and not counted as
        cycles back, with precoding and the order options
      - ``decode_lr``, ``decode_sr``
      - ``a_valid``, ``a_data``, ``a_reliability``
-   * - equal path latency: the FFE window presents every block on the same cycle for every
-       main cursor and tap count, with the taps of its set read on one edge
+   * - equal path latency: the FFE window presents every block to every lane group on the
+       same cycle for every main cursor and tap count, with the taps of its set read on one
+       edge
      - ``ffe_lr16``, ``ffe_lr32``, ``ffe_sr16``
      - ``a_valid``, ``a_tag``, ``a_window``, ``a_coef``
    * - equal path latency: the slicer decides every sample LAT_SLICER cycles after it
