@@ -77,7 +77,9 @@ the request that is high on the first edge with ``dsp_ready`` high after a DSP r
 served snapshot that is the status of one edge between the write and the acknowledge, a
 served histogram count of the requested bin, and at most one command pulse or RAM read per
 request. The busy bits are checked only against the commands in flight. A request that an
-APB reset lowered is not followed further.
+APB reset lowered is not followed further, except that COMMIT_STATUS.busy may read 1 while
+the refusal of a forgotten commit crosses back, because a commit is in flight while its
+synchronized acknowledge is high.
 
 ``stg_ctl_fresh_chk`` carries own flag answered and quiet at the APB seen of the
 ``regs_cdc_fresh`` proof into the control benches (``a_apb_own_flag``, ``a_dsp_own_flag``,

@@ -345,6 +345,7 @@ module stg_ctl_tb;
   always @(posedge pclk) begin
     pclk_edges++;
     if (model != null) model.pclk_edge(apb.presetn === 1'b1);
+    if (model != null && cdc.commit_ack === 1'b1) model.commit_ack_pclk = model.pclk_edges;
     if (apb.presetn !== 1'b1 && apb.psel === 1'b1) presetn_seen_low = 1;
     if (apb.psel === 1'b1 && apb.penable === 1'b1) begin
       access_edges.push_back(pclk_edges);

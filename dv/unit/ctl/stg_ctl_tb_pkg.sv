@@ -309,6 +309,8 @@ package stg_ctl_tb_pkg;
     group_mask_t last_mask;
     stg_ctl_commit inflight;  // software commit not yet seen to end
     bit busy_tail;  // busy may still be high after the end of a commit
+    bit commit_forgotten;  // an APB reset lowered the request of a commit in flight
+    longint commit_ack_pclk;  // last pclk edge that sampled the commit acknowledge high
     bit result_known;
     stg_ctl_commit unresolved;  // ended before its result was read
     bit reset_after_unresolved;  // a DSP reset came after that end
@@ -396,6 +398,8 @@ package stg_ctl_tb_pkg;
       aborted_count = 0;
       pclk_edges = 0;
       dsp_edges = 0;
+      commit_forgotten = 0;
+      commit_ack_pclk = -1000;
       apb_release_edge = 0;
       dsp_release_pclk = 0;
       dsp_release_dsp = 0;
@@ -500,6 +504,7 @@ package stg_ctl_tb_pkg;
           commits[index].cancel_deadline = $realtime + CANCEL_GRACE * dsp_period;
         end
       end
+      if (inflight != null) commit_forgotten = 1;
       apb_reset_dsp = dsp_edges;
       reset_apb_state();
     endfunction
@@ -803,6 +808,12 @@ package stg_ctl_tb_pkg;
       return 0;
     endfunction
 
+    // The DSP side may still refuse a commit that an APB reset forgot, and a commit is in
+    // flight while its synchronized acknowledge is high
+    function bit forgotten_ack_crossing();
+      return commit_forgotten && pclk_edges - commit_ack_pclk <= SYNC_STAGES + 1;
+    endfunction
+
     function bit end_legal_now();
       if (inflight == null) return 0;
       return inflight.done_legal($realtime) || inflight.abort_allowed;
@@ -865,7 +876,8 @@ package stg_ctl_tb_pkg;
       if (seen_result != result)
         error($sformatf("COMMIT_STATUS.result %0d, expected %0d", seen_result, result));
       if (inflight == null) begin
-        if (busy && !busy_tail) error("COMMIT_STATUS.busy high with no commit in flight");
+        if (busy && !busy_tail && !forgotten_ack_crossing())
+          error("COMMIT_STATUS.busy high with no commit in flight");
         if (seen_mask != last_mask)
           error($sformatf("COMMIT_STATUS mask 0x%02h, expected 0x%02h", seen_mask, last_mask));
       end else if (seen_mask != last_mask && seen_mask != inflight.mask) begin
@@ -912,7 +924,8 @@ package stg_ctl_tb_pkg;
       kept = effective_mask(mask, variant);
       if (kept == 0) return 1;
       ready = ready_sure() ? 1 : (ready_never() ? 0 : -1);
-      busy  = (inflight == null) ? (busy_tail ? -1 : 0) : (end_legal_now() ? -1 : 1);
+      if (inflight != null) busy = end_legal_now() ? -1 : 1;
+      else busy = (busy_tail || forgotten_ack_crossing()) ? -1 : 0;
       // The end of a flipped commit may have moved the active bank either way
       if (!has_bank_group(kept)) active = 0;
       else if (active_unsure(bank_select)) active = -1;
@@ -932,6 +945,7 @@ package stg_ctl_tb_pkg;
       kept = effective_mask(mask, variant);
       if (inflight != null) end_inflight_unknown();
       busy_tail = 0;
+      commit_forgotten = 0;
       fresh = set_from_parts(bank_from_words(bank[bank_select], variant), ctrl_from_words(shadow));
       record = new(next_id++, SRC_SW, kept, bank_select, fresh, $realtime);
       commits.push_back(record);
