@@ -442,6 +442,15 @@ Features
        the forgotten START returns PSLVERR, so the test checks that the START written once
        ready is served once
      - ``stg_ctl_cdc_chk``; the answers of the control-bench model
+   * - an APB reset that forgets a COMMIT taken just after a DSP reset, refused by the DSP
+       side on the edge at which the new APB flag has crossed: the ``regs_cdc_fresh``
+       counterexample of a copy of the tree whose ``apb_rst_seen`` does not wait for quiet
+       receivers, replayed step by step like the one above, with ``pclk`` outside the clock
+       range of the specification
+     - ``ctl_*_apb_reset_refusal``. On that copy it failed in both variants on its own check
+       and on ``a_apb_seen_quiet`` at step 75, while COMMIT_STATUS and the next commit were
+       as on the tree
+     - ``stg_ctl_fresh_chk``; the answers of the control-bench model
    * - SNAPSHOT and histogram read across a DSP reset: the reset falls while the request
        crosses, while the acknowledge is high, after the answer is taken and after the
        handshake has ended; a request written while the reset is held and just after its

@@ -1165,6 +1165,8 @@ typedef enum int {
   LATE_APB_RST_FLAG,
   LATE_DSP_RST_SEEN,
   LATE_START_REQ,
+  LATE_APB_RST_SEEN,
+  LATE_COMMIT_REQ,
   LATE_SYNCS
 } late_sync_e;
 
@@ -1205,6 +1207,8 @@ function automatic logic first_stage(late_sync_e sync);
     LATE_CMD3_ACK: return u_regs.g_cmd[3].u_cmd.u_ack_sync.stage_q[0];
     LATE_APB_RST_FLAG: return u_ctrl.u_apb_rst_flag_sync.stage_q[0];
     LATE_DSP_RST_SEEN: return u_ctrl.u_dsp_rst_seen_sync.stage_q[0];
+    LATE_APB_RST_SEEN: return u_regs.u_apb_rst_seen_sync.stage_q[0];
+    LATE_COMMIT_REQ: return u_ctrl.u_commit.u_req_sync.stage_q[0];
     default: return u_ctrl.u_cmd.g_cmd[CMD_START].u_cmd.u_req_sync.stage_q[0];
   endcase
 endfunction
@@ -1221,6 +1225,8 @@ task automatic keep_first_stage(late_sync_e sync, logic value);
     LATE_CMD3_ACK: u_regs.g_cmd[3].u_cmd.u_ack_sync.stage_q[0] <= value;
     LATE_APB_RST_FLAG: u_ctrl.u_apb_rst_flag_sync.stage_q[0] <= value;
     LATE_DSP_RST_SEEN: u_ctrl.u_dsp_rst_seen_sync.stage_q[0] <= value;
+    LATE_APB_RST_SEEN: u_regs.u_apb_rst_seen_sync.stage_q[0] <= value;
+    LATE_COMMIT_REQ: u_ctrl.u_commit.u_req_sync.stage_q[0] <= value;
     default: u_ctrl.u_cmd.g_cmd[CMD_START].u_cmd.u_req_sync.stage_q[0] <= value;
   endcase
 endtask
@@ -1376,6 +1382,177 @@ task automatic test_apb_reset_twice_start();
     bench_error($sformatf("START forgotten in the APB reset served %0d times", forgotten_pulses));
   if (later_pulses != 1)
     bench_error($sformatf("START written after the reset served %0d times", later_pulses));
+endtask
+
+// APB RESET WHILE A REFUSAL CROSSES
+// Steps 0 to 75 of the regs_cdc_fresh counterexample on a copy of the tree whose apb_rst_seen
+// rises without waiting for the receivers to go quiet, one character a step. A COMMIT taken
+// just after a DSP reset waits in its receiver, an APB reset forgets it, and the DSP side
+// refuses it on its first edge in DONE, the edge at which the new APB flag has also crossed.
+// From the APB reset to the rise of the flag pclk has four edges to one of clk_dsp. With Tp at
+// least Td the request falls three pclk edges ahead of the flag and reaches the receiver
+// first, so no test on free-running clocks in the range of the specification gets here.
+localparam string QUIET_PCLK =
+    "0101010101010101010101010101000100101010000001010001010101000100101010111010";
+localparam string QUIET_CLK_DSP =
+    "0101010101100000010100001000010101101001010101010100001001010010100000010101";
+localparam string QUIET_PRESETN =
+    "0010101000101010001011111111001001111101110110101111101010111100010101100100";
+localparam string QUIET_RST_DSP_N =
+    "0000101011011101111111010100101010000011101000111000010111111111011100101010";
+localparam int unsigned QUIET_STEPS = 76;
+localparam int unsigned QUIET_COMMIT = 47;  // pclk edge that takes the COMMIT
+localparam int unsigned QUIET_APB_RESET = 64;  // pclk edge of the APB reset
+
+function automatic logic [LATE_SYNCS-1:0] quiet_late(int step);
+  logic [LATE_SYNCS-1:0] late;
+  late = '0;
+  case (step)
+    11, 21: late[LATE_APB_RST_SEEN] = 1'b1;
+    19: begin
+      late[LATE_DSP_RST_SEEN] = 1'b1;
+      late[LATE_DSP_RST_FLAG] = 1'b1;
+    end
+    29: late[LATE_APB_RST_FLAG] = 1'b1;
+    34: begin
+      late[LATE_APB_RST_SEEN] = 1'b1;
+      late[LATE_DSP_READY] = 1'b1;
+    end
+    38: late[LATE_DSP_READY] = 1'b1;
+    47: late[LATE_DSP_RST_FLAG] = 1'b1;
+    62: late[LATE_DSP_RST_SEEN] = 1'b1;
+    71: late[LATE_COMMIT_REQ] = 1'b1;
+    default: ;
+  endcase
+  return late;
+endfunction
+
+// COMMIT whose access phase is sampled by the pclk edge of the given step. The reads of the
+// counterexample change nothing and are left out.
+function automatic bit quiet_write(int step, output word_t data);
+  case (step)
+    47, 61:  data = 32'h008;
+    51, 53:  data = 32'h00a;
+    default: return 0;
+  endcase
+  return 1;
+endfunction
+
+// The trace starts with both sides in reset and never grants the sequencer port. Once the
+// clocks run free, COMMIT_STATUS must show the defaults of an APB reset with no trace of the
+// refusal, the forgotten COMMIT must never flip, and a new COMMIT must end DONE.
+task automatic test_apb_reset_refusal();
+  /*verilator no_inline_task*/
+  logic [LATE_SYNCS-1:0] late;
+  logic first_before[LATE_SYNCS];
+  word_t data;
+  word_t next_data;
+  bit write_due;
+  bit pclk_edge;
+  bit sampled;
+  logic slverr;
+  int blocked;
+  bit seen_last;
+  bit bank_select;
+  stg_ctl_commit forgotten;
+  forgotten = null;
+  write_due = 0;
+  seen_last = 1'b0;
+  seq.sw_grant = 1'b0;
+  clocks_held = 1'b1;
+  apb.presetn = 1'b0;
+  rst_dsp_n = 1'b0;
+
+  for (int step = 0; step < int'(QUIET_STEPS); step++) begin
+    // Edges of the step, with the COMMIT for the next pclk edge put on the bus
+    late = (step == 0) ? '0 : quiet_late(step);
+    foreach (first_before[sync]) first_before[sync] = first_stage(late_sync_e'(sync));
+    pclk_edge = (step > 0) && QUIET_PCLK[step] == "1" && QUIET_PCLK[step-1] == "0";
+    sampled = pclk_edge && write_due && apb.presetn === 1'b1;
+    slverr = apb.pslverr;
+    if (pclk_edge) begin
+      data = next_data;
+      write_due = 0;
+      for (int next = step + 1; next < int'(QUIET_STEPS); next++) begin
+        if (QUIET_PCLK[next] == "1" && QUIET_PCLK[next-1] == "0") begin
+          write_due = quiet_write(next, next_data);
+          break;
+        end
+      end
+      apb.cb.psel <= write_due;
+      apb.cb.penable <= write_due;
+      apb.cb.pwrite <= write_due;
+      apb.cb.paddr <= write_due ? REG_COMMIT : '0;
+      apb.cb.pwdata <= write_due ? next_data : '0;
+      apb.cb.pstrb <= write_due ? 4'hf : 4'h0;
+    end
+    pclk = (QUIET_PCLK[step] == "1");
+    clk_dsp = (QUIET_CLK_DSP[step] == "1");
+    #(REPLAY_STEP / 10);
+    for (int sync = 0; sync < LATE_SYNCS; sync++) begin
+      if (late[sync]) keep_first_stage(late_sync_e'(sync), first_before[sync]);
+    end
+
+    // The COMMIT sampled by this edge, against the model
+    if (sampled) begin
+      blocked = model.commit_write_blocked(data[GROUPS-1:0], data[8]);
+      check_outcome(blocked, slverr, $sformatf("COMMIT 0x%03h at step %0d", data[8:0], step));
+      if (slverr === 1'b0) begin
+        last_commit = model.accept_commit(data[GROUPS-1:0], data[8]);
+        if (step == int'(QUIET_COMMIT)) forgotten = last_commit;
+      end
+    end
+
+    // Every apb_rst_seen rise after the APB reset is for a flag raised after it, and must find
+    // the forgotten COMMIT gone from the receiver
+    if (step > int'(QUIET_APB_RESET) && cdc.apb_rst_seen === 1'b1 && !seen_last &&
+        (cdc.commit_ack === 1'b1 || u_ctrl.u_commit.u_req_sync.stage_q != '0))
+      bench_error(
+          $sformatf(
+          "apb_rst_seen rose at step %0d with the forgotten COMMIT still in its receiver", step));
+    seen_last = (cdc.apb_rst_seen === 1'b1);
+    if (trace)
+      $display(
+          "[%0t] step %0d flags %b ready %b%b commit %b%b",
+          $realtime,
+          step,
+          {
+            cdc.apb_rst_flag, cdc.apb_rst_seen, cdc.dsp_rst_flag, cdc.dsp_rst_seen, cdc.dsp_ready
+          },
+          u_regs.ready,
+          u_ctrl.ready,
+          cdc.commit_req,
+          cdc.commit_ack
+      );
+
+    // Levels of the step
+    #(REPLAY_STEP / 10);
+    apb.presetn = (QUIET_PRESETN[step] == "1");
+    rst_dsp_n   = (QUIET_RST_DSP_N[step] == "1");
+    #(REPLAY_STEP - 2 * (REPLAY_STEP / 10));
+  end
+
+  // The refusal of the forgotten COMMIT is up when the replay ends
+  if (forgotten == null) bench_error("COMMIT of the counterexample refused");
+  if (cdc.commit_req !== 1'b0 || cdc.commit_ack !== 1'b1)
+    bench_error("replay ended without the refusal of the forgotten COMMIT");
+
+  // Free clocks from here
+  apb.presetn = 1'b1;
+  rst_dsp_n = 1'b1;
+  clocks_held = 1'b0;
+  seq.sw_grant = 1'b1;
+  wait_ready(5.0);
+  read_reg(REG_COMMIT_STATUS, data);
+  expect_status(data, 1'b0, RESULT_NONE, 1'b0, 1'b1, "after the APB reset of the refusal");
+  dsp_wait(50);
+  if (forgotten != null && forgotten.flipped)
+    bench_error("COMMIT forgotten in the APB reset flipped");
+  bank_select = free_bank();
+  fill_bank(bank_select);
+  commit_done(5'b00001, bank_select);
+  read_reg(REG_COMMIT_STATUS, data);
+  expect_status(data, 1'b0, RESULT_DONE, 1'b1, 1'b1, "COMMIT after the refusal");
 endtask
 
 // SNAPSHOT AND HISTOGRAM READ ACROSS A DSP RESET
@@ -1614,6 +1791,7 @@ task automatic run_test(string name);
     "apb_reset_dsp_handshake": test_apb_reset_dsp_handshake();
     "apb_reset_twice_start": test_apb_reset_twice_start();
     "apb_reset_twice_commit": test_apb_reset_twice_commit();
+    "apb_reset_refusal": test_apb_reset_refusal();
     "snapshot_dsp_reset": test_port_dsp_reset(CMD_SNAPSHOT);
     "hist_dsp_reset": test_port_dsp_reset(HIST_PORT);
     default: bench_error({"unknown test ", name});
