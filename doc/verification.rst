@@ -77,7 +77,9 @@ the request that is high on the first edge with ``dsp_ready`` high after a DSP r
 served snapshot that is the status of one edge between the write and the acknowledge, a
 served histogram count of the requested bin, and at most one command pulse or RAM read per
 request. The busy bits are checked only against the commands in flight. A request that an
-APB reset lowered is not followed further.
+APB reset lowered is not followed further, except that COMMIT_STATUS.busy may read 1 while
+the refusal of a forgotten commit crosses back, because a commit is in flight while its
+synchronized acknowledge is high.
 
 ``stg_ctl_fresh_chk`` carries own flag answered and quiet at the APB seen of the
 ``regs_cdc_fresh`` proof into the control benches (``a_apb_own_flag``, ``a_dsp_own_flag``,
@@ -441,6 +443,15 @@ Features
        the forgotten START returns PSLVERR, so the test checks that the START written once
        ready is served once
      - ``stg_ctl_cdc_chk``; the answers of the control-bench model
+   * - an APB reset that forgets a COMMIT taken just after a DSP reset, refused by the DSP
+       side on the edge at which the new APB flag has crossed: the ``regs_cdc_fresh``
+       counterexample of a copy of the tree whose ``apb_rst_seen`` does not wait for quiet
+       receivers, replayed step by step like the one above, with ``pclk`` outside the clock
+       range of the specification
+     - ``ctl_*_apb_reset_refusal``. On that copy it failed in both variants on its own check
+       and on ``a_apb_seen_quiet`` at step 75, while COMMIT_STATUS and the next commit were
+       as on the tree
+     - ``stg_ctl_fresh_chk``; the answers of the control-bench model
    * - SNAPSHOT and histogram read across a DSP reset: the reset falls while the request
        crosses, while the acknowledge is high, after the answer is taken and after the
        handshake has ended; a request written while the reset is held and just after its
