@@ -362,7 +362,9 @@ synchronized acknowledge has been high on two edges and reads the result on the 
 
 The sender never lowers a raised request before its answer except by its own reset. In
 particular neither a DSP reset nor a drop of ready withdraws it. The request is busy in
-REQUEST and RELEASE. An event clear has no write of its own to refuse, so it waits in its
+REQUEST and RELEASE, and in IDLE while the synchronized acknowledge is high, as it is for a
+few ``pclk`` edges after ``presetn`` low forgot a request whose answer is still crossing
+(see `Commits`_). An event clear has no write of its own to refuse, so it waits in its
 pending bit until the sender can start.
 
 .. list-table:: Request receiver (DSP side)
