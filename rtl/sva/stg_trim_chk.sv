@@ -30,7 +30,8 @@ module stg_trim_chk
     input logic                                  gate_tag,
     input logic                                  gate_enter,
     input logic                                  gated_end,
-    input logic                                  converging_now
+    input logic                                  converging_now,
+    input logic                                  rising_now
 );
 
   localparam int unsigned AGC_LANES = 16;
@@ -66,6 +67,12 @@ module stg_trim_chk
     longint scaled;
     scaled = sum >>> (window_log2 + 4);
     return (scaled > 255) ? 255 : int'(scaled);
+  endfunction
+
+  function automatic int half_mean_of(longint sum, int window_log2);
+    longint scaled;
+    scaled = sum >>> (window_log2 + 3);
+    return (scaled > 511) ? 511 : int'(scaled);
   endfunction
 
   // Only the trim fields of the sets are checked here
@@ -283,6 +290,7 @@ module stg_trim_chk
   logic   gated_last;
   logic   gated_full;
   int     gated_mean;
+  int     gated_half;
 
   assign late_magnitude = delay_magnitude[GATE_DELAY-1];
   assign late_valid = delay_valid[GATE_DELAY-1];
@@ -317,9 +325,11 @@ module stg_trim_chk
   assign gated_last = enter && gated_count >= (1 << gated_log) - 1;
   assign gated_full = gated_count == (1 << gated_log) - 1;
   assign gated_mean = mean_of(gated_sum + longint'(late_magnitude), gated_log);
+  assign gated_half = half_mean_of(gated_sum + longint'(late_magnitude), gated_log);
 
   // AGC DECISIONS
   logic converging;
+  logic gain_rising;
   logic track_last;
   logic ended;
   int   idle_windows;
@@ -351,7 +361,11 @@ module stg_trim_chk
     gain_up   = 1'b0;
     idle_step = 1'b0;
     target    = int'(out_set.ctrl.agc_target);
-    if (gated_judge) begin
+    if (gated_judge && agc_track && converging) begin
+      gain_up = gated_half < 2 * int'(gate_set.ctrl.agc_target) + 1;
+      gain_down = !gain_up &&
+          (!gain_rising || gated_mean > int'(gate_set.ctrl.agc_target) + gate_band);
+    end else if (gated_judge) begin
       gain_down = gated_mean > int'(gate_set.ctrl.agc_target) + gate_band;
       gain_up   = gated_mean < int'(gate_set.ctrl.agc_target) - gate_band;
     end else if (window_judge && out_set.ctrl.agc_ungated) begin
@@ -378,6 +392,7 @@ module stg_trim_chk
       gated_count  <= 0;
       gated_sum    <= 0;
       converging   <= 1'b1;
+      gain_rising  <= 1'b0;
       skip         <= 0;
       ended        <= 1'b0;
       track_last   <= 1'b0;
@@ -393,6 +408,8 @@ module stg_trim_chk
       track_last <= agc_track;
       if (step) converging <= 1'b1;
       else if (gated_judge || (agc_track && !track_last)) converging <= 1'b0;
+      if (gain_up) gain_rising <= 1'b1;
+      else if (gain_down) gain_rising <= 1'b0;
       if (step) skip <= GATE_DELAY + AGC_SKIP_MARGIN;
       else if (skip > 0) skip <= skip - 1;
       if (window_end) begin
@@ -425,6 +442,9 @@ module stg_trim_chk
   // TRACK starts with the wide band unless its first cycle steps
   a_converging :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) converging_now == converging);
+
+  a_rising :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) rising_now == gain_rising);
 
   a_skip_no_entry :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) skip > 0 |-> !gate_enter);
@@ -511,5 +531,6 @@ bind stg_trim stg_trim_chk #(
     .gate_tag      (u_track.u_agc.gate_tag),
     .gate_enter    (u_track.u_agc.u_gate.enter),
     .gated_end     (u_track.u_agc.gated_end),
-    .converging_now(u_track.u_agc.converging)
+    .converging_now(u_track.u_agc.converging),
+    .rising_now    (u_track.u_agc.rising)
 );

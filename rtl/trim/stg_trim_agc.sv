@@ -114,6 +114,7 @@ module stg_trim_agc
   logic                gated_end;
   logic                gated_full;
   logic [  MEAN_W-1:0] gated_mean;
+  logic [    MEAN_W:0] gated_half;
   logic                idle_step;
 
   // Short windows in the AGC state keep up with the few blocks that pass while the phase drifts
@@ -146,12 +147,15 @@ module stg_trim_agc
       .gate_tag   (gate_tag),
       .gated_end  (gated_end),
       .gated_full (gated_full),
-      .gated_mean (gated_mean)
+      .gated_mean (gated_mean),
+      .gated_half (gated_half)
   );
 
   // BANDS
   // TRACK holds the gain within twice the dead band until a step starts it converging again
   logic              converging;
+  logic              rising;  // direction of the last step
+  logic              following;
   logic              track_last;
   logic [BAND_W-1:0] gate_band;
   logic [BAND_W-1:0] window_band;
@@ -162,6 +166,7 @@ module stg_trim_agc
 
   assign gate_band   = band_of(gate_ctrl.agc_deadband, agc_track && !converging);
   assign window_band = band_of(window_ctrl.agc_deadband, agc_track && !converging);
+  assign following   = agc_track && converging;
 
   // STEP DECISIONS
   logic              gated_judge;
@@ -175,6 +180,10 @@ module stg_trim_agc
   logic [BAND_W-1:0] window_scaled;
   logic [BAND_W-1:0] gate_target;
   logic [BAND_W-1:0] window_target;
+  logic [  MEAN_W:0] centre;
+  logic              below_centre;
+  logic              gated_high;
+  logic              gated_low;
   logic              ended;
   logic [IDLE_W-1:0] idle_count;
   logic              window_ended;
@@ -191,8 +200,16 @@ module stg_trim_agc
   assign window_target = BAND_W'(window_ctrl.agc_target);
 
   assign gated_judge = gated_end && gated_full && gate_ctrl.agc_en && agc_run;
-  assign gated_down = gated_judge && (gated_value > gate_target + gate_band);
-  assign gated_up = gated_judge && (gated_value + gate_band < gate_target);
+  assign gated_high = gated_value > gate_target + gate_band;
+  assign gated_low = gated_value + gate_band < gate_target;
+
+  // A move that started in TRACK ends on the lowest gain that reads the band centre. The
+  // truncated means centre the band on agc_target + 1/2, so the centre is compared to half a code.
+  assign centre = {gate_ctrl.agc_target, 1'b1};
+  assign below_centre = gated_half < centre;
+  assign gated_down = gated_judge &&
+      (following ? !below_centre && (!rising || gated_high) : gated_high);
+  assign gated_up = gated_judge && (following ? below_centre : gated_low);
 
   // The cycle window never steps on a line without signal, so a dead line leaves the gain alone
   assign window_ended = ended || gated_end;
@@ -242,6 +259,7 @@ module stg_trim_agc
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       converging <= 1'b1;
+      rising     <= 1'b0;
       track_last <= 1'b0;
       skip_count <= '0;
     end else begin
@@ -250,6 +268,12 @@ module stg_trim_agc
         converging <= 1'b1;
       end else if (gated_judge || (agc_track && !track_last)) begin
         converging <= 1'b0;
+      end
+
+      if (step_up) begin
+        rising <= 1'b1;
+      end else if (step_down) begin
+        rising <= 1'b0;
       end
 
       if (step) begin
