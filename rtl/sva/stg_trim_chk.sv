@@ -69,12 +69,6 @@ module stg_trim_chk
     return (scaled > 255) ? 255 : int'(scaled);
   endfunction
 
-  function automatic int half_mean_of(longint sum, int window_log2);
-    longint scaled;
-    scaled = sum >>> (window_log2 + 3);
-    return (scaled > 511) ? 511 : int'(scaled);
-  endfunction
-
   // Only the trim fields of the sets are checked here
   /* verilator lint_off UNUSEDSIGNAL */
   set_t in_set;
@@ -290,7 +284,6 @@ module stg_trim_chk
   logic   gated_last;
   logic   gated_full;
   int     gated_mean;
-  int     gated_half;
 
   assign late_magnitude = delay_magnitude[GATE_DELAY-1];
   assign late_valid = delay_valid[GATE_DELAY-1];
@@ -325,7 +318,6 @@ module stg_trim_chk
   assign gated_last = enter && gated_count >= (1 << gated_log) - 1;
   assign gated_full = gated_count == (1 << gated_log) - 1;
   assign gated_mean = mean_of(gated_sum + longint'(late_magnitude), gated_log);
-  assign gated_half = half_mean_of(gated_sum + longint'(late_magnitude), gated_log);
 
   // AGC DECISIONS
   logic converging;
@@ -361,10 +353,10 @@ module stg_trim_chk
     gain_up   = 1'b0;
     idle_step = 1'b0;
     target    = int'(out_set.ctrl.agc_target);
-    if (gated_judge && agc_track && converging) begin
-      gain_up = gated_half < 2 * int'(gate_set.ctrl.agc_target) + 1;
-      gain_down = !gain_up &&
-          (!gain_rising || gated_mean > int'(gate_set.ctrl.agc_target) + gate_band);
+    if (gated_judge && agc_track && track_last && converging) begin
+      gain_up = gated_mean <= int'(gate_set.ctrl.agc_target);
+      gain_down = !gain_up && (!gain_rising ||
+          gated_mean > int'(gate_set.ctrl.agc_target) + 2 * int'(gate_set.ctrl.agc_deadband));
     end else if (gated_judge) begin
       gain_down = gated_mean > int'(gate_set.ctrl.agc_target) + gate_band;
       gain_up   = gated_mean < int'(gate_set.ctrl.agc_target) - gate_band;
@@ -382,6 +374,10 @@ module stg_trim_chk
         idle_step = gain_down || gain_up;
       end
     end
+
+    // A decision at the end of the range is no step
+    if (vga_code == '0) gain_down = 1'b0;
+    if (vga_code == '1) gain_up = 1'b0;
   end
 
   assign step    = gain_down || gain_up;

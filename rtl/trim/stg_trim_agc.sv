@@ -114,7 +114,6 @@ module stg_trim_agc
   logic                gated_end;
   logic                gated_full;
   logic [  MEAN_W-1:0] gated_mean;
-  logic [    MEAN_W:0] gated_half;
   logic                idle_step;
 
   // Short windows in the AGC state keep up with the few blocks that pass while the phase drifts
@@ -147,8 +146,7 @@ module stg_trim_agc
       .gate_tag   (gate_tag),
       .gated_end  (gated_end),
       .gated_full (gated_full),
-      .gated_mean (gated_mean),
-      .gated_half (gated_half)
+      .gated_mean (gated_mean)
   );
 
   // BANDS
@@ -166,7 +164,7 @@ module stg_trim_agc
 
   assign gate_band   = band_of(gate_ctrl.agc_deadband, agc_track && !converging);
   assign window_band = band_of(window_ctrl.agc_deadband, agc_track && !converging);
-  assign following   = agc_track && converging;
+  assign following   = agc_track && track_last && converging;
 
   // STEP DECISIONS
   logic              gated_judge;
@@ -180,10 +178,11 @@ module stg_trim_agc
   logic [BAND_W-1:0] window_scaled;
   logic [BAND_W-1:0] gate_target;
   logic [BAND_W-1:0] window_target;
-  logic [  MEAN_W:0] centre;
-  logic              below_centre;
+  logic [BAND_W-1:0] track_band;
   logic              gated_high;
   logic              gated_low;
+  logic              follow_up;
+  logic              follow_down;
   logic              ended;
   logic [IDLE_W-1:0] idle_count;
   logic              window_ended;
@@ -203,13 +202,13 @@ module stg_trim_agc
   assign gated_high = gated_value > gate_target + gate_band;
   assign gated_low = gated_value + gate_band < gate_target;
 
-  // A move that started in TRACK ends on the lowest gain that reads the band centre. The
-  // truncated means centre the band on agc_target + 1/2, so the centre is compared to half a code.
-  assign centre = {gate_ctrl.agc_target, 1'b1};
-  assign below_centre = gated_half < centre;
-  assign gated_down = gated_judge &&
-      (following ? !below_centre && (!rising || gated_high) : gated_high);
-  assign gated_up = gated_judge && (following ? below_centre : gated_low);
+  // A move that started in TRACK ends on the lowest gain that reads above the target. The end
+  // lies half a code or more above the band centre, so a noisy window seldom stops it low.
+  assign track_band = band_of(gate_ctrl.agc_deadband, 1'b1);
+  assign follow_up = gated_value <= gate_target;
+  assign follow_down = !follow_up && (!rising || (gated_value > gate_target + track_band));
+  assign gated_down = gated_judge && (following ? follow_down : gated_high);
+  assign gated_up = gated_judge && (following ? follow_up : gated_low);
 
   // The cycle window never steps on a line without signal, so a dead line leaves the gain alone
   assign window_ended = ended || gated_end;
@@ -240,17 +239,18 @@ module stg_trim_agc
     end
   end
 
-  assign step_down = gated_down || window_down;
-  assign step_up   = gated_up || window_up;
+  // A decision at the end of the range is not a step, so it neither restarts nor keeps converging
+  assign step_down = (gated_down || window_down) && (vga_code != '0);
+  assign step_up   = (gated_up || window_up) && (vga_code != VGA_MAX);
   assign step      = step_down || step_up;
 
   // GAIN AND LOOP STATE
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       vga_code <= VGA_RESET;
-    end else if (step_down && (vga_code != '0)) begin
+    end else if (step_down) begin
       vga_code <= vga_code - 1'b1;
-    end else if (step_up && (vga_code != VGA_MAX)) begin
+    end else if (step_up) begin
       vga_code <= vga_code + 1'b1;
     end
   end

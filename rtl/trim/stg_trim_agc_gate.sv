@@ -22,8 +22,7 @@ module stg_trim_agc_gate
     output logic                   gate_tag,
     output logic                   gated_end,
     output logic                   gated_full,   // ended with exactly 2^gated_log blocks
-    output logic [     MEAN_W-1:0] gated_mean,
-    output logic [       MEAN_W:0] gated_half    // mean to half a code
+    output logic [     MEAN_W-1:0] gated_mean
 );
 
   localparam int unsigned COUNT_W = (1 << WINDOW_W) - 1;
@@ -92,11 +91,8 @@ module stg_trim_agc_gate
   end
 
   // GATED MEAN
-  // The whole-code mean is the half-code mean without its last bit, saturation included
-  assign shift = SHIFT_W'(gated_log) + SHIFT_W'(MEAN_SHIFT - 1);
+  assign shift = SHIFT_W'(gated_log) + SHIFT_W'(MEAN_SHIFT);
   assign scaled = total >> shift;
-  assign gated_half = (scaled > TOTAL_W'({(MEAN_W + 1) {1'b1}})) ? {(MEAN_W + 1) {1'b1}} :
-      (MEAN_W + 1)'(scaled);
-  assign gated_mean = gated_half[MEAN_W:1];
+  assign gated_mean = (scaled > TOTAL_W'({MEAN_W{1'b1}})) ? {MEAN_W{1'b1}} : MEAN_W'(scaled);
 
 endmodule

@@ -73,6 +73,7 @@ module stg_trim_tb;
   longint offset_moves = 0;
   longint gated_judges = 0;
   longint idle_steps = 0;
+  longint follow_steps = 0;  // TRACK steps that the band alone would not take
   logic [VGA_W-1:0] vga_last;
   logic detect_last;
   logic [SLICES-1:0][OFS_W-1:0] offset_last;
@@ -87,11 +88,20 @@ module stg_trim_tb;
       if (u_dut.u_track.u_agc.gated_judge === 1'b1) gated_judges++;
       if (u_dut.u_track.u_agc.idle_step === 1'b1 && u_dut.u_track.u_agc.agc_run === 1'b1)
         idle_steps++;
+      if (u_dut.u_track.u_agc.following === 1'b1 && u_dut.u_track.u_agc.step === 1'b1 &&
+          u_dut.u_track.u_agc.gated_judge === 1'b1 && u_dut.u_track.u_agc.gated_high === 1'b0 &&
+          u_dut.u_track.u_agc.gated_low === 1'b0)
+        follow_steps++;
     end
     vga_last <= vga_code;
     detect_last <= signal_detect;
     offset_last <= offset;
   end
+
+  // The samples follow vga_code at 0.25 dB a step, so that the AGC closes a loop
+  function automatic real vga_scale();
+    return 10.0 ** ((real'(vga_code) - 32.0) * 0.25 / 20.0);
+  endfunction
 
   // Inputs change half a cycle away from the sampling edge
   always @(negedge clk_dsp) begin
@@ -104,7 +114,7 @@ module stg_trim_tb;
                                $urandom_range(0, 3) : $urandom_range(0, 16));
     for (int lane = 0; lane < LANES; lane++) begin
       int sample;
-      sample = bias + int'($urandom_range(2 * amplitude)) - amplitude;
+      sample = bias + int'(real'(int'($urandom_range(2 * amplitude)) - amplitude) * vga_scale());
       if (sample > 63) sample = 63;
       if (sample < -64) sample = -64;
       in_blk.data[lane] <= ADC_W'(sample);
@@ -185,11 +195,11 @@ module stg_trim_tb;
     endcase
     wait_cycles(8);
 
-    $display("valid outputs %0d, vga_code moves %0d, signal detect rises %0d and falls %0d, offset moves %0d, gated windows judged %0d, idle steps %0d",
+    $display("valid outputs %0d, vga_code moves %0d, signal detect rises %0d and falls %0d, offset moves %0d, gated windows judged %0d, idle steps %0d, follow steps %0d",
              valid_outputs, vga_moves, detect_rises, detect_falls, offset_moves, gated_judges,
-             idle_steps);
+             idle_steps, follow_steps);
     passed = valid_outputs > 0 && vga_moves > 0 && detect_rises > 0 && detect_falls > 0 &&
-        offset_moves > 0 && gated_judges > 0 && idle_steps > 0;
+        offset_moves > 0 && gated_judges > 0 && idle_steps > 0 && follow_steps > 0;
     if (passed) begin
       $display("TEST %s PASSED", test_name);
       $finish;
