@@ -487,3 +487,57 @@ specification (Input trim).
    the old set and a cycle window of the new set end on one cycle.", "At most one window is
    judged on a cycle, the gated one if it ends.", "trim checker ``a_vga_step``,
    ``trim16_random`` with random ``agc_ungated`` commits"
+
+Review of the AGC follow revision
+---------------------------------
+
+The revision let a gain move that starts in TRACK run on to the band centre instead of
+stopping at the edge of the dead band. The reviewer worked the cases below by hand, and the
+designer changed the rule before the RTL was written. The rule is in the specification
+(Input trim).
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "AGF-1", "high", "A -2 dB step from a level near the top of the TRACK band (LR 24.6, SR
+   28.3) stays inside the band, so a follow starts only on a noise window, and a slow drift
+   is held until it leaves the band.", "None. The TRACK band stays on ``agc_target`` so
+   that a steady channel takes no step, and a level change inside it is held by
+   rule.", "none, the level step tests start near the target"
+   "AGF-2", "high", "The follow ends near the target, not at the level the lane held, so a
+   lane held high in the band loses 2 to 3 steps after a step and its errors rise 2.5 to 3.9
+   times. A single noise window beyond the TRACK band (about 8e-7 a window) starts the same
+   move on a steady channel.", "The end point was raised to the first gain that reads above
+   the target (AGF-3), which closes part of the gap. An end point at the level held on
+   TRACK entry was not taken, because the gain is to settle near the target.", "``*160_agc_step_*``"
+   "AGF-3", "high", "A move up stopped one step below the centre about one time in four, which
+   costs 1.44 to 1.58 times the errors (LR -2 dB with seed 1 ended at
+   1.632).", "A follow steps up while ``mean_g <= agc_target``, so it ends half a code or
+   more above the centre.", "``*160_agc_step_*``; trim checker ``a_vga_up``, ``a_vga_down``
+   with the follow steps that ``trim16_random`` now requires"
+   "AGF-4", "high", "LR -2 dB still moves the output delay by one symbol. The slip comes
+   while the gate is starved and the idle steps climb, before the follow
+   acts.", "None in the AGC. The timing of the idle steps went to the clock-recovery
+   trace.", "``lr160_agc_step_down`` (known failure)"
+   "AGF-5", "medium", "A gated window that ended on the first TRACK cycle, with
+   ``converging`` still 1, was judged by the follow rule, and a steady channel could be
+   moved up to 2.3 codes.", "The AGC follows only with ``agc_track`` at 1 on the cycle
+   before as well, so the first TRACK cycle keeps today's narrow band.", "trim checker
+   ``a_vga_hold`` in ``trim16_random``, which closes the gain loop and changes state at
+   random"
+   "AGF-6", "medium", "A follow cut by a loss of lock is dropped, because the first TRACK
+   cycle clears ``converging``, and the gain holds wherever the cut left it inside the
+   band.", "None. TRACK entry keeps the rule of AGR-2, so that it never starts with a move.
+   A level outside the band is followed again.", "none"
+   "AGF-7", "low", "A decision at code 63 or 0 set ``converging`` and ``rising`` and
+   restarted the gated window, so a follow at the end of the range never ended.", "A
+   decision at the end of the range is not a step.", "trim checker ``a_converging`` and
+   ``a_vga_hold`` in ``trim16_random``"
+   "AGF-8", "low", "With ``agc_deadband`` 0 a move up turns down on the next window and the
+   follow need not end.", "A move up turns down only beyond the TRACK band, and the
+   specification requires ``agc_deadband`` of at least 1 in TRACK.", "none"
+   "AGF-9", "low", "A commit of ``agc_en`` at 0 freezes ``converging`` and ``rising``, and a
+   target lowered during a move up stops it early.", "None. Every window uses the fields of
+   its own set, and a window with ``agc_en`` at 0 neither steps nor ends a follow, which the
+   specification now states.", "trim checker in ``trim16_random``, whose tag flips switch between two random sets"
