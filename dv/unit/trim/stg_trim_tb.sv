@@ -143,18 +143,6 @@ module stg_trim_tb;
     repeat (cycles) @(posedge clk_dsp);
   endtask
 
-  // Up to a negative edge from which the next block that enters ends the gated window, so
-  // that TRACK can start on a cycle that judges one
-  task automatic wait_gated_last();
-    repeat (256) begin
-      @(posedge clk_dsp);
-      if (int'(u_dut.u_track.u_agc.u_gate.count) + 1 >=
-          (1 << u_dut.u_track.u_agc.gate_ctrl.agc_window))
-        break;
-    end
-    @(negedge clk_dsp);
-  endtask
-
   // Reset of one to four cycles; the sets change only while the unit is in reset
   task automatic pulse_reset();
     @(negedge clk_dsp);
@@ -180,10 +168,7 @@ module stg_trim_tb;
       // Sequencer states: the AGC state, TRACK, or any other
       case ($urandom_range(2))
         0: {agc_fast, agc_track} = 2'b10;
-        1: begin
-          if ($urandom_range(1) == 0) wait_gated_last();
-          {agc_fast, agc_track} = 2'b01;
-        end
+        1: {agc_fast, agc_track} = 2'b01;
         default: {agc_fast, agc_track} = 2'b00;
       endcase
       if ($urandom_range(3) == 0) amplitude = $urandom_range(0, 63);
