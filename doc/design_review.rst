@@ -492,8 +492,8 @@ Review of the AGC follow revision
 ---------------------------------
 
 The revision let a gain move that starts in TRACK run on to the band centre instead of
-stopping at the edge of the dead band. The reviewer worked the cases below by hand, and the
-designer changed the rule before the RTL was written. The rule is in the specification
+stopping at the edge of the dead band. The reviewer worked the cases below by hand, and the rule
+was changed as shown before it was made final. The rule is in the specification
 (Input trim).
 
 .. csv-table::
@@ -514,8 +514,8 @@ designer changed the rule before the RTL was written. The rule is in the specifi
    "AGF-3", "high", "A move up stopped one step below the centre about one time in four, which
    costs 1.44 to 1.58 times the errors (LR -2 dB with seed 1 ended at
    1.632).", "A follow steps up while ``mean_g <= agc_target``, so it ends half a code or
-   more above the centre.", "``*160_agc_step_*``; trim checker ``a_vga_up``, ``a_vga_down``
-   with the follow steps that ``trim16_random`` now requires"
+   more above the centre.", "``*160_agc_step_*``; the trim checker in ``trim16_random``,
+   which closes the gain loop and requires follow steps"
    "AGF-4", "high", "LR -2 dB still moves the output delay by one symbol. The slip comes
    while the gate is starved and the idle steps climb, before the follow
    acts.", "None in the AGC. The timing of the idle steps went to the clock-recovery
@@ -523,17 +523,17 @@ designer changed the rule before the RTL was written. The rule is in the specifi
    "AGF-5", "medium", "A gated window that ended on the first TRACK cycle, with
    ``converging`` still 1, was judged by the follow rule, and a steady channel could be
    moved up to 2.3 codes.", "The AGC follows only with ``agc_track`` at 1 on the cycle
-   before as well, so the first TRACK cycle keeps today's narrow band.", "trim checker
-   ``a_vga_hold`` in ``trim16_random``, which closes the gain loop and changes state at
-   random"
+   before as well, so the first TRACK cycle judges with the narrow band.", "none. The trim
+   checker states the rule, but ``trim16_random`` does not reach a gated window judged on
+   the first TRACK cycle, and a planted copy of the old condition passed it"
    "AGF-6", "medium", "A follow cut by a loss of lock is dropped, because the first TRACK
    cycle clears ``converging``, and the gain holds wherever the cut left it inside the
    band.", "None. TRACK entry keeps the rule of AGR-2, so that it never starts with a move.
    A level outside the band is followed again.", "none"
    "AGF-7", "low", "A decision at code 63 or 0 set ``converging`` and ``rising`` and
    restarted the gated window, so a follow at the end of the range never ended.", "A
-   decision at the end of the range is not a step.", "trim checker ``a_converging`` and
-   ``a_vga_hold`` in ``trim16_random``"
+   decision at the end of the range is not a step.", "trim checker ``a_gate_enter`` in
+   ``trim16_random``"
    "AGF-8", "low", "With ``agc_deadband`` 0 a move up turns down on the next window and the
    follow need not end.", "A move up turns down only beyond the TRACK band, and the
    specification requires ``agc_deadband`` of at least 1 in TRACK.", "none"
