@@ -742,9 +742,8 @@ The gated window is ``2^G`` blocks long, with ``G = max(agc_window - 2, 0)`` whi
 input ``agc_fast`` is 1 and ``G = agc_window`` otherwise. It ends on the cycle a block
 enters with at least ``2^G - 1`` blocks already in it, and its mean is
 ``mean_g = min(255, Mg >> (G + 4))``, where ``Mg`` is the sum of ``m`` over its blocks
-with the last one, and its mean to half a code is ``half_g = min(511, Mg >> (G + 3))``.
-A gated window that ends with more than ``2^G`` blocks, because a commit or the rise of
-``agc_fast`` shortened it, ends without a step. The gated sum and
+with the last one. A gated window that ends with more than ``2^G`` blocks, because a
+commit or the rise of ``agc_fast`` shortened it, ends without a step. The gated sum and
 count restart after a gated window ends, after every step other than an idle step, on the
 loss-of-signal event, and on every cycle on which ``agc_ungated`` of the delayed tag's set
 is 1. Gated windows keep filling while ``agc_run`` is 0.
@@ -756,27 +755,32 @@ blocks, with ``agc_en`` and ``agc_run`` at 1, and does not step, and on the firs
 whatever the AGC state left. ``rising`` resets to 0, is set by every step up and is
 cleared by every step down. The band is ``B = 2 * agc_deadband`` while ``agc_track`` is 1
 and ``converging`` is 0, and ``B = agc_deadband`` otherwise, each with the
-``agc_deadband`` of the window that is judged. The AGC follows while ``agc_track`` and
-``converging`` are both 1, that is, from the first step in TRACK until a gated window
-holds.
+``agc_deadband`` of the window that is judged. The AGC follows while ``converging`` is 1
+and ``agc_track`` is 1 on this cycle and the one before, that is, from a step in TRACK
+until a gated window holds.
 
-Because the means are truncated, the band ``agc_target ± B`` of a mean spans the levels
-from ``agc_target - B`` to ``agc_target + B + 1`` and is centred on ``agc_target + 1/2``.
-A following AGC compares ``half_g`` with that centre, ``C = 2 * agc_target + 1``. In TRACK
-the gain therefore holds until the level leaves ``agc_target ± 2 * agc_deadband``. It then
-steps until it reaches the lowest gain whose gated mean reads at least the centre: a move
-up ends on the first window at or above the centre, and a move down ends with one step up
-after the first window below it. The gain then holds with the wide band again. We end on
-the high side because the noise enters after the VGA, where one step of 0.25 dB is worth
-about 1.5 times in symbol errors near 1e-3.
+In TRACK the gain therefore holds until the level leaves ``agc_target ± 2 *
+agc_deadband``. It then steps until it reaches the lowest gain whose gated mean reads above
+the target: a move up ends on the first window that reads ``agc_target + 1`` or more, and
+a move down ends with one step up after the first window that reads ``agc_target`` or
+less. The gain then holds with the wide band again. Because the means are truncated, the
+band of a mean is centred on ``agc_target + 1/2``, so the end lies half a code or more
+above the centre. We end there because the noise enters after the VGA, where one step of
+0.25 dB is worth about 1.5 times in symbol errors near 1e-3, and a window read one step
+early would otherwise stop a move below the centre about one time in four. A window with
+``agc_en`` at 0 neither steps nor ends a follow. In TRACK ``agc_deadband`` must be at
+least 1, or a move up can turn down on the next window and the follow need not end.
 
-A step is a decision to move ``vga_code`` by one, down or up, saturating at 0 and 63, and
-it needs ``agc_run`` at 1 and ``agc_en`` at 1 in the set of the window that is judged.
+A step is a decision to move ``vga_code`` by one, down or up, and it needs ``agc_run`` at
+1 and ``agc_en`` at 1 in the set of the window that is judged. A decision down at code 0
+or up at code 63 is not a step, so it neither restarts the gated window nor keeps
+``converging`` set.
 At most one window is judged on a cycle: the gated window if one ends, otherwise the
 cycle window, whatever ``agc_ungated``. ``vga_code`` resets to 32.
 
 * A gated window that ends with exactly ``2^G`` blocks while the AGC follows steps up if
-  ``half_g < C``. Otherwise it steps down if ``rising`` is 0 or ``mean_g > agc_target + B``.
+  ``mean_g <= agc_target``. Otherwise it steps down if ``rising`` is 0 or
+  ``mean_g > agc_target + 2 * agc_deadband``.
 * Any other gated window that ends with exactly ``2^G`` blocks steps down if
   ``mean_g > agc_target + B`` and up if ``mean_g + B < agc_target``.
 * A cycle window whose ``mean`` is below ``sd_deassert`` never steps, so a line without
@@ -831,12 +835,13 @@ windows of 16 blocks in TRACK stepped 6 to 66 times in 2^15 cycles.
 In TRACK the mean of a window of 1,024 samples has 0.45 to 0.51 codes rms. Because the
 means are truncated, the TRACK band at target 22 steps on a window mean of 27 or more or
 of 17 or less, which leaves at least 2.4 codes above and 3.5 below the eye means above.
-A level step of ±2 dB moves a mean of 22 by +5.7 or -4.5 codes, so it leaves the TRACK
-band and the AGC follows. One step moves a mean of 22 to 25 by 0.65 to 0.75 codes, about
-1.4 times the window's noise, so a move ends on one of the two gains next to the centre,
-mostly the upper one. In the level step tests at 160 lanes (seeds 1 to 3, each variant and
-direction) a step of ±2 dB settled within 840 cycles, and 11 of the 12 runs ended at or
-above the level held before the step.
+A level step of ±2 dB moves a mean of 22 by +5.7 or -4.5 codes. One step moves a mean of
+22 to 25 by 0.65 to 0.75 codes, about 1.4 times the window's noise. A level change that
+keeps the window mean within the TRACK band is held, so a -2 dB step from a level near the
+top of the band can stay there.
+In the level step tests at 160 lanes (``*160_agc_step_*``, seeds 1 to 3) the AGC
+settled within 884 cycles of a ±2 dB step and ended 0 to 0.75 dB above the level held
+before it, with 0.54 to 1.05 times its symbol errors.
 
 FFE
 ---
