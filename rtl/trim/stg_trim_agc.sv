@@ -152,6 +152,8 @@ module stg_trim_agc
   // BANDS
   // TRACK holds the gain within twice the dead band until a step starts it converging again
   logic              converging;
+  logic              rising;  // direction of the last step
+  logic              following;
   logic              track_last;
   logic [BAND_W-1:0] gate_band;
   logic [BAND_W-1:0] window_band;
@@ -162,6 +164,7 @@ module stg_trim_agc
 
   assign gate_band   = band_of(gate_ctrl.agc_deadband, agc_track && !converging);
   assign window_band = band_of(window_ctrl.agc_deadband, agc_track && !converging);
+  assign following   = agc_track && track_last && converging;
 
   // STEP DECISIONS
   logic              gated_judge;
@@ -175,6 +178,11 @@ module stg_trim_agc
   logic [BAND_W-1:0] window_scaled;
   logic [BAND_W-1:0] gate_target;
   logic [BAND_W-1:0] window_target;
+  logic [BAND_W-1:0] track_band;
+  logic              gated_high;
+  logic              gated_low;
+  logic              follow_up;
+  logic              follow_down;
   logic              ended;
   logic [IDLE_W-1:0] idle_count;
   logic              window_ended;
@@ -191,8 +199,16 @@ module stg_trim_agc
   assign window_target = BAND_W'(window_ctrl.agc_target);
 
   assign gated_judge = gated_end && gated_full && gate_ctrl.agc_en && agc_run;
-  assign gated_down = gated_judge && (gated_value > gate_target + gate_band);
-  assign gated_up = gated_judge && (gated_value + gate_band < gate_target);
+  assign gated_high = gated_value > gate_target + gate_band;
+  assign gated_low = gated_value + gate_band < gate_target;
+
+  // A move that started in TRACK ends on the lowest gain that reads above the target. The end
+  // lies half a code or more above the band centre, so a noisy window seldom stops it low.
+  assign track_band = band_of(gate_ctrl.agc_deadband, 1'b1);
+  assign follow_up = gated_value <= gate_target;
+  assign follow_down = !follow_up && (!rising || (gated_value > gate_target + track_band));
+  assign gated_down = gated_judge && (following ? follow_down : gated_high);
+  assign gated_up = gated_judge && (following ? follow_up : gated_low);
 
   // The cycle window never steps on a line without signal, so a dead line leaves the gain alone
   assign window_ended = ended || gated_end;
@@ -223,17 +239,18 @@ module stg_trim_agc
     end
   end
 
-  assign step_down = gated_down || window_down;
-  assign step_up   = gated_up || window_up;
+  // A decision at the end of the range is not a step, so it neither restarts nor keeps converging
+  assign step_down = (gated_down || window_down) && (vga_code != '0);
+  assign step_up   = (gated_up || window_up) && (vga_code != VGA_MAX);
   assign step      = step_down || step_up;
 
   // GAIN AND LOOP STATE
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       vga_code <= VGA_RESET;
-    end else if (step_down && (vga_code != '0)) begin
+    end else if (step_down) begin
       vga_code <= vga_code - 1'b1;
-    end else if (step_up && (vga_code != VGA_MAX)) begin
+    end else if (step_up) begin
       vga_code <= vga_code + 1'b1;
     end
   end
@@ -242,6 +259,7 @@ module stg_trim_agc
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       converging <= 1'b1;
+      rising     <= 1'b0;
       track_last <= 1'b0;
       skip_count <= '0;
     end else begin
@@ -250,6 +268,12 @@ module stg_trim_agc
         converging <= 1'b1;
       end else if (gated_judge || (agc_track && !track_last)) begin
         converging <= 1'b0;
+      end
+
+      if (step_up) begin
+        rising <= 1'b1;
+      end else if (step_down) begin
+        rising <= 1'b0;
       end
 
       if (step) begin
