@@ -487,3 +487,38 @@ specification (Input trim).
    the old set and a cycle window of the new set end on one cycle.", "At most one window is
    judged on a cycle, the gated one if it ends.", "trim checker ``a_vga_step``,
    ``trim16_random`` with random ``agc_ungated`` commits"
+
+Review of the fraction restart revision
+---------------------------------------
+
+The revision restarts every accumulator fraction of the adaptation engine at half an LSB
+after the DSP reset and at every flip, where it was cleared before. A cleared fraction
+lowered each accumulator by its fraction, so after the MLSE and TRACK commits that end the
+LR FFE phase about half the coefficients stepped down one LSB together and the learning
+curve rose by 0.2 to 0.4 for about 2,000 cycles. The review did not send the revision back.
+It went to RTL with FR-1, FR-2, FR-4 and FR-5 worked into the specification, and FR-3 was
+not taken.
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "FR-1", "medium", "The write takes the floor, so from half an LSB a tap at ``mu_ffe`` 2
+   rises after one step and falls after two, and the restart is not unbiased as
+   stated.", "The specification gives the bias, half the smallest step (2^-8 LSB for taps at
+   the default ``mu_ffe``) against half an LSB down before.", "``adapt_*32_flips`` (exact
+   updates from the restart)"
+   "FR-2", "low", "A coefficient at its upper bound restarts half an LSB above it, so a
+   downward write of less than half an LSB is clamped back, and one at its lower bound rises
+   after half an LSB.", "Stated in the specification. It holds only until the next clamped
+   write.", "``adapt_*32_rails``"
+   "FR-3", "low", "Keeping the fractions on flips without COEF, which are all the sequencer's
+   commits, is exact, and the reason given against it did not hold.", "None. It needs the
+   commit mask at the flip from the commit controller, which this revision does not
+   change.", "none"
+   "FR-4", "low", "The specification text, a comment and a checker message still stated the
+   cleared fraction, and the new paragraph described the old rule.", "Reworded, and the old
+   rule left out of the specification.", "checker ``stg_adapt_chk`` flip assertion"
+   "FR-5", "low", "The step shifts were said to give 16 LSB per unit of ``g`` at 0, where
+   they give 1.", "Corrected in the specification (Adaptation, Accumulator and
+   update).", "none"

@@ -1408,8 +1408,8 @@ Accumulator and update
 Each coefficient has an accumulator ``A = c * 2^15 + f`` of ``ADAPT_ACC_W`` = 24 bits
 signed with ``ADAPT_FRAC`` = 15 fraction bits below the coefficient's LSB. ``c`` is the
 coefficient in the working set, which includes every earlier update and flip, and ``f``
-(15 bits unsigned) is kept in the engine. Every ``f`` is 0 after the DSP reset. A write
-computes, exactly and without overflow:
+(15 bits unsigned) is kept in the engine. Every ``f`` is ``2^14``, half an LSB, after the
+DSP reset. A write computes, exactly and without overflow:
 
 .. code-block:: text
 
@@ -1426,7 +1426,7 @@ computes, exactly and without overflow:
 ``hi``). A tap with ``j >= N`` writes ``c'`` = 0 and ``f'`` = 0 instead. Leakage is
 therefore applied once per write, before the step, and moves ``A`` towards zero by
 ``A >>> (16 - leak)``: ``leak`` = 1 is the weakest and 15 halves the accumulator.
-The step shifts ``mu_ffe``, ``mu_fb`` and ``mu_level`` run from 0 (16 LSB per
+The step shifts ``mu_ffe``, ``mu_fb`` and ``mu_level`` run from 0 (1 LSB per
 unit of ``g``) to 15 (2^-15 LSB). ``mu_level`` resets to 6, two below ``mu_ffe`` and
 ``mu_fb``, because a level sums only the lanes decided at it (about 4 of the 16) and its
 correlation is therefore about a quarter of a tap's. The FFE tap moves against the
@@ -1454,12 +1454,18 @@ LR (n + 14 in LR at 16 lanes). The commit controller writes it into the working 
 that edge when its tag equals the working tag and the cycle is not a flip cycle, and
 drops it otherwise. The engine keeps ``f'`` exactly when the write is made.
 
-At every flip each ``f`` is cleared, so every accumulator equals the coefficient of the
-new working set: a commit that loads COEF restarts adaptation from the committed values,
-and a commit without COEF carries the adapted values over and loses only fractions. The
-blocks in the pipeline at the flip carry the old tag, so their updates are dropped, and
-the first update written after a flip comes from the first block with the new tag. The
-visit pointer runs on across the flip.
+At every flip each ``f`` is set to ``2^14``, so every accumulator restarts in the middle of
+the interval of its coefficient in the new working set: a commit that loads COEF restarts
+adaptation from the committed values, and a commit without COEF carries the adapted values
+over and loses only fractions. Because a write takes the floor, the coefficient then
+changes after a net move of at least half an LSB up or more than half an LSB down. The
+restart is therefore biased up by half the smallest step, ``2^-mu_ffe`` LSB for taps,
+``2^-mu_fb`` for the feedback tap and ``2^-(mu_level + 1)`` for levels. A coefficient at
+its upper bound restarts half an LSB above it, so a downward write of less than half an
+LSB is clamped back, and one at its lower bound rises after half an LSB. Both hold only
+until its next clamped write. The blocks in the pipeline at the flip carry the old tag, so
+their updates are dropped, and the first update written after a flip comes from the first
+block with the new tag. The visit pointer runs on across the flip.
 
 .. list-table:: An update that meets a flip (flip edge F, update on the port in the cycle
    ending with edge U)
@@ -1471,11 +1477,11 @@ visit pointer runs on across the flip.
      - written into the working set; at the flip it is carried into the new set if COEF
        is not in the commit mask, and replaced by the bank's value if it is
    * - U = F
-     - dropped (the flip cycle), and ``f`` is cleared by the flip
+     - dropped (the flip cycle), and ``f`` is set to ``2^14`` by the flip
    * - U > F with the old tag
      - dropped; the draining set never changes
    * - U > F with the new tag
-     - written into the new working set, starting from ``f`` = 0
+     - written into the new working set, starting from ``f`` = ``2^14``
 
 Error rate with adapted taps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1610,7 +1616,8 @@ Where requests meet
      - an update on the cycle before the flip is written and carried over for the unmasked
        groups; an update on the flip cycle is dropped; after the flip, updates with the old
        tag are dropped, so the draining set never changes, and the engine's accumulator
-       fractions are cleared so that adaptation restarts from the new set's coefficients
+       fractions restart at half an LSB so that adaptation restarts from the new set's
+       coefficients
    * - adaptation update and the copy of a commit
      - the copy writes the free set and updates write the working set; updates up to the
        cycle before the flip are carried into the new set for the unmasked groups
