@@ -275,8 +275,8 @@ module stg_adapt
   // The fractions sit in a ring that rotates with every valid slicer block, so the head is
   // always the visited coefficient. The fraction of a visit is written back two cycles later,
   // one to three places from the head depending on the blocks taken in since. It is kept on
-  // exactly the edge the commit controller writes the coefficient, and a flip clears every
-  // fraction so that each accumulator restarts from the new set.
+  // exactly the edge the commit controller writes the coefficient, and a flip sets every
+  // fraction to half an LSB so that each accumulator restarts from the new set.
   frac_t [NC-1:0] frac_ring_next;
   logic accepted;
   logic [1:0] write_back;
@@ -299,9 +299,13 @@ module stg_adapt
     end
   end
 
+  // A cleared fraction would sit at the bottom of the LSB, and the first small downward writes
+  // after a flip would then lower about half the coefficients together.
+  localparam frac_t FRAC_HALF = frac_t'(1 << (ADAPT_FRAC - 1));
+
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n || flip) begin
-      frac_ring_q <= '0;
+      frac_ring_q <= {NC{FRAC_HALF}};
     end else begin
       frac_ring_q <= frac_ring_next;
     end

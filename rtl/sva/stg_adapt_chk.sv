@@ -27,6 +27,8 @@ module stg_adapt_chk
 
   default disable iff (!rst_dsp_n);
 
+  localparam logic [ADAPT_FRAC-1:0] FRAC_HALF = 1 << (ADAPT_FRAC - 1);
+
   // COEFFICIENT RULES OF A SET
   function automatic logic is_tap(logic [UPD_SEL_W-1:0] select);
     return select < UPD_SEL_W'(NT);
@@ -153,8 +155,8 @@ module stg_adapt_chk
   assert property (live_q && stale_q |-> work_set.coef == work_set_q.coef)
   else $error("adaptation update with a stale tag changed the working set");
 
-  assert property (live_q && flip_q |-> frac == '0)
-  else $error("accumulator fractions not cleared by the flip");
+  assert property (live_q && flip_q |-> frac == {NC{FRAC_HALF}})
+  else $error("accumulator fractions not restarted at half an LSB by the flip");
 
 endmodule
 

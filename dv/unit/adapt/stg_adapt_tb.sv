@@ -11,6 +11,7 @@ module stg_adapt_tb;
   localparam int SLICER_DELAY = int'(lat_ffe(VARIANT, LANES)) + 3;  // trim output to slicer output
   localparam int FRAC = 15;
   localparam int ONE = 1 << FRAC;
+  localparam int HALF = ONE / 2;  // fraction after reset and flips
   localparam int DRAIN = 40;  // cycles between flips, longer than any block's pass
 
   // DUT
@@ -361,7 +362,7 @@ module stg_adapt_tb;
     if (chance(80)) random_ctrl(fresh);
     set_m[!work_tag] = fresh;
     work_tag = !work_tag;
-    foreach (frac_m[i]) frac_m[i] = 0;
+    foreach (frac_m[i]) frac_m[i] = HALF;
     last_flip = cycle;
     next_flip = cycle + DRAIN + pick(0, flip_gap_max);
   endfunction
@@ -423,7 +424,7 @@ module stg_adapt_tb;
     flip_pending = 1'b0;
     trim_block = 0;
     pointer = 0;
-    foreach (frac_m[i]) frac_m[i] = 0;
+    foreach (frac_m[i]) frac_m[i] = HALF;
     failures = 0;
     accept_pending = 1'b0;
 
