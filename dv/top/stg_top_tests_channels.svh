@@ -202,11 +202,16 @@ task automatic test_seq_ser_channel();
   seq_trace_windows();
   channel_bringup(taps, channel_start_code(), channel_ppm(), channel_sj(), noise, 1'b0, figure,
                   converged_at);
-  wait_cycles(settle);
+  expect_that(seq_irq_cycle >= 0, "BRINGUP_DONE seen on irq");
+  if (seq_irq_cycle < 0) return;
+  wait_cycles(seq_irq_cycle + settle - SER_DUMP_LEAD - cycle);
 
-  // The counted range is found from the sink's cycles, so the sink made with the transmitter stays
+  // The count starts settle cycles after the cycle on which irq rose for BRINGUP_DONE. The
+  // counted range is found from the sink's cycles, so the sink made with the transmitter stays.
   sink.report_errors = 1'b0;
-  ser_measure(symbols);
+  $display("SER count from cycle %0d, %0d cycles after irq rose for BRINGUP_DONE on cycle %0d",
+           seq_irq_cycle + settle, settle, seq_irq_cycle);
+  ser_measure(symbols, seq_irq_cycle + settle);
   ser_report();
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
   if (failures == 0) begin

@@ -57,19 +57,36 @@ task automatic ser_channel(stg_taps_file taps);
   sink.report_errors = 1'b0;
 endtask
 
-// Counts the symbols, dumping the samples from a lead before the first counted block
-task automatic ser_measure(longint symbols);
+// Counts the symbols, dumping the samples from a lead before the first counted block. Given
+// count_from, the sink aligns during the lead and the count starts on that cycle.
+task automatic ser_measure(longint symbols, longint count_from = -1);
   /*verilator no_inline_task*/
   longint blocks = (symbols + LANES - 1) / LANES;
   longint limit;
+  if (count_from >= 0)
+    expect_that(cycle <= count_from - SER_DUMP_LEAD, $sformatf(
+                "dump lead of %0d cycles fits before the count at cycle %0d (now %0d)",
+                SER_DUMP_LEAD,
+                count_from,
+                cycle
+                ));
   ser_dump = new(ser_dump_path, tx, adc);
   ser_dump_first = tx.count;
   ser_dump_on = 1'b1;
-  wait_cycles(SER_DUMP_LEAD);
 
-  ser_symbols_seen = sink.symbols;
-  ser_counting = 1'b1;
-  sink.armed = 1'b1;
+  if (count_from < 0) begin
+    wait_cycles(SER_DUMP_LEAD);
+    ser_symbols_seen = sink.symbols;
+    ser_counting = 1'b1;
+    sink.armed = 1'b1;
+  end else begin
+    sink.armed = 1'b1;
+    while (cycle < count_from) wait_cycles(1);
+    expect_that(sink.aligned, $sformatf("PCS sink aligned before the count at cycle %0d", cycle));
+    sink.clear_counts();
+    ser_symbols_seen = 0;
+    ser_counting = 1'b1;
+  end
   limit = cycle + blocks + 4 * longint'(sink.max_search_blocks);
   while (sink.symbols < blocks * LANES && !sink.gave_up && cycle < limit) wait_cycles(1);
   sink.armed = 1'b0;
