@@ -7,6 +7,31 @@ localparam int STEP_SNAPSHOT_GAP = 1024;
 localparam real STEP_SER_RATIO = 1.25;
 localparam longint STEP_MIN_ERRORS = 500;  // in the reference window
 localparam real VGA_STEP_DB = 0.25;
+localparam int STEP_BURST_ERRORS = LANES / 8;  // the sink's match limit of a block
+
+// Wrong symbols of every block the sink compares, from the noise to the end
+bit step_burst_on = 1'b0;
+longint step_burst_last = 0;
+longint step_bursts = 0;
+longint step_worst_block = 0;
+longint step_worst_cycle = -1;
+
+// Read between the sink's updates, which come on the rising edge
+always @(negedge clk_dsp)
+  if (step_burst_on && sink != null) begin
+    longint wrong;
+    wrong = sink.symbol_errors - step_burst_last;
+    step_burst_last = sink.symbol_errors;
+    if (wrong > step_worst_block) begin
+      step_worst_block = wrong;
+      step_worst_cycle = cycle;
+    end
+    if (wrong > STEP_BURST_ERRORS) begin
+      step_bursts++;
+      if (step_bursts <= 4)
+        $display("[%0d] burst: %0d wrong symbols in one block", cycle, wrong);
+    end
+  end
 
 longint step_cycles_out_of_track = 0;
 bit step_watching_track = 1'b0;
@@ -71,11 +96,12 @@ endtask
 
 // Bring-up by the sequencer at +ppm with the jitter of +sj_ui, noise of +noise_rms in TRACK,
 // then the line level steps by +step_db. The AGC must restore the level to its dead band within
-// STEP_AGC_LIMIT cycles, lock must hold, the output must stay at one delay, and the errors of the STEP_WINDOW
-// cycles that follow STEP_AGC_LIMIT must be at most STEP_SER_RATIO times those of the same span
-// before the step. With about 1,000 errors a window the ratio of two equal windows has a
-// standard deviation of about 4.5 percent, or 6.3 percent when errors come in pairs, so the
-// limit lies about four deviations above one.
+// STEP_AGC_LIMIT cycles, lock must hold with no slip counted, the output must stay at one delay
+// with every block compared and none beyond STEP_BURST_ERRORS wrong, and the errors of the
+// STEP_WINDOW cycles that follow STEP_AGC_LIMIT must be at most STEP_SER_RATIO times those of
+// the same span before the step. With about 1,000 errors a window the ratio of two equal
+// windows has a standard deviation of about 4.5 percent, or 6.3 percent when errors come in
+// pairs, so the limit lies about four deviations above one.
 task automatic test_agc_step();
   /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
@@ -94,6 +120,12 @@ task automatic test_agc_step();
   longint              checked_errors;
   longint              checked_symbols;
   longint              step_edge;
+  longint              noise_edge;
+  longint              noise_symbols;
+  longint              slips_before;
+  longint              slips_counted;
+  longint              window_errors;
+  longint              window_symbols;
   longint              settled_at = -1;
   int                  first_move;
   int                  vga_before;
@@ -127,17 +159,25 @@ task automatic test_agc_step();
   irq_clear(32'h7f);
   step_watch_track();
 
+  // The sink's counts run on from here, so a slip anywhere stays counted
+  slips_before = model.slips_late + model.slips_early;
+  noise_edge = cycle;
+  noise_symbols = sink.symbols;
+  step_burst_last = sink.symbol_errors;
+  step_burst_on = 1'b1;
+
   // Steady state under noise
   channel.noise_rms = noise;
   $display("noise %0.2f codes rms on at edge %0d, %0.0f ppm, SJ %0.2f UI", noise, cycle, ppm,
            jitter);
   step_run(STEP_NOISE_SETTLE, snapshots, unlocked);
-  sink.clear_counts();
+  window_errors = sink.symbol_errors;
+  window_symbols = sink.symbols;
   step_level_restart();
   step_run(STEP_WINDOW, snapshots, unlocked);
   reference_level = step_level();
-  reference_errors = sink.symbol_errors;
-  reference_symbols = sink.symbols;
+  reference_errors = sink.symbol_errors - window_errors;
+  reference_symbols = sink.symbols - window_symbols;
   reference_rate = real'(reference_errors) / real'((reference_symbols > 0) ? reference_symbols : 1);
 
   // Step, and every vga_code change from it
@@ -162,17 +202,20 @@ task automatic test_agc_step();
     end
   join_none
   step_run(STEP_AGC_LIMIT, snapshots, unlocked);
-  sink.clear_counts();
+  window_errors = sink.symbol_errors;
+  window_symbols = sink.symbols;
   step_level_restart();
   step_run(STEP_WINDOW, snapshots, unlocked);
   checked_level = step_level();
   step_level_on = 1'b0;
-  checked_errors = sink.symbol_errors;
-  checked_symbols = sink.symbols;
+  checked_errors = sink.symbol_errors - window_errors;
+  checked_symbols = sink.symbols - window_symbols;
   checked_rate = real'(checked_errors) / real'((checked_symbols > 0) ? checked_symbols : 1);
   wait_cycles(2);
   vga_after = int'(vga_code);
   step_watching_track = 1'b0;
+  step_burst_on = 1'b0;
+  slips_counted = model.slips_late + model.slips_early - slips_before;
   irq_status(status);
 
   // Settled from the change after which every code lies within one of the last
@@ -210,9 +253,23 @@ task automatic test_agc_step();
               !status[EV_LOL], $sformatf(
               "lock held in TRACK: %0d falls, %0d snapshots without lock, %0d cycles out of TRACK, LOL event %0d",
               model.lock_falls - falls, unlocked, step_cycles_out_of_track, status[EV_LOL]));
+  expect_that(slips_counted == 0, $sformatf(
+              "no slip counted from the noise to the end: %0d in the model, which follows the RTL",
+              slips_counted));
   expect_that(sink.aligned && sink.slips == 0 && sink.delay == delay, $sformatf(
               "output at one delay: %0d symbol slips, delay %0d to %0d", sink.slips, delay,
               sink.delay));
+
+  // Every block compared, and no burst beyond the noise
+  $display("data: %0d symbols compared in %0d cycles from the noise, worst block %0d wrong at edge %0d from the step, %0d blocks above %0d",
+           sink.symbols - noise_symbols, cycle - noise_edge, step_worst_block,
+           step_worst_cycle - step_edge, step_bursts, STEP_BURST_ERRORS);
+  expect_that(sink.symbols - noise_symbols >= (cycle - noise_edge - 4) * LANES, $sformatf(
+              "every block compared from the noise to the end: %0d symbols in %0d cycles",
+              sink.symbols - noise_symbols, cycle - noise_edge));
+  expect_that(step_bursts == 0, $sformatf(
+              "no block with more than %0d wrong symbols: %0d, worst %0d", STEP_BURST_ERRORS,
+              step_bursts, step_worst_block));
 
   // Error rate
   $display("errors: reference %0d in %0d (%0.2e), checked %0d in %0d (%0.2e), ratio %0.3f, limit %0.2f",
