@@ -15,6 +15,7 @@ longint ser_first_counted = -1;  // transmit number of the first counted symbol
 longint ser_last_counted = -1;
 longint ser_counted_blocks = 0;
 bit ser_adapted = 1'b0;  // the RTL taps were adapted, so the model fits its own
+set_t ser_start_set;  // working set of the model, and so of the RTL, when the count starts
 
 // The dump takes the block after the edge that drove it, so the driving order is untouched
 always @(negedge clk_dsp) ser_dump_due = ser_dump_on;
@@ -86,6 +87,7 @@ task automatic ser_measure(longint symbols, longint count_from = -1);
     sink.clear_counts();
     ser_symbols_seen = 0;
     ser_counting = 1'b1;
+    ser_start_set = model.sets[model.work_tag];
   end
   limit = cycle + blocks + 4 * longint'(sink.max_search_blocks);
   while (sink.symbols < blocks * LANES && !sink.gave_up && cycle < limit) wait_cycles(1);
@@ -127,9 +129,25 @@ task automatic ser_report();
   $fdisplay(file, "rtl_symbols %0d", sink.symbols);
   $fdisplay(file, "rtl_errors %0d", sink.symbol_errors);
   if (ser_adapted) $fdisplay(file, "rtl_adapted 1");
+  if (model_on) begin
+    ser_set_line(file, "rtl_set_start", ser_start_set);
+    ser_set_line(file, "rtl_set_end", model.sets[model.work_tag]);
+  end
+  $fdisplay(file, "rtl_flagged %0d %0d %0d", sink.flagged, sink.flagged_wrong,
+            sink.unflagged_wrong);
   $fclose(file);
   $display("SER_RTL %0d %0d", sink.symbol_errors, sink.symbols);
 endtask
+
+// The coefficients of a set for the study of the ratio: tap count, main cursor, feedback tap,
+// the four levels and the taps
+function automatic void ser_set_line(int file, string key, set_t set);
+  $fwrite(file, "%s %0d %0d %0d", key, set.shape.ntaps, set.shape.main,
+          int'(set.coef.feedback));
+  for (int level = 0; level < 4; level++) $fwrite(file, " %0d", int'(set.coef.level[level]));
+  for (int tap = 0; tap < NT_MAX; tap++) $fwrite(file, " %0d", int'(set.coef.ffe[tap]));
+  $fwrite(file, "\n");
+endfunction
 
 // Sign-sign LMS from the file's taps with the default steps, the main and first precursor held
 task automatic ser_adapt(stg_taps_file taps, int cycles);
