@@ -173,10 +173,13 @@ the check is as follows.
   the bench takes from the samples it drives, lies within ``agc_target ± agc_deadband`` (up to
   one code above, because the AGC truncates its mean).
 * Lock holds from the noise to the end: no fall of the model's lock, no LOL event, every
-  snapshot (one per 1,024 cycles) reads lock and the tracking gear, and the model's sequencer
-  stays in TRACK.
-* The sink stays aligned at the delay it found in TRACK, and the reference model agrees on
-  every cycle.
+  snapshot (one per 1,024 cycles) reads lock and the tracking gear, the model's sequencer
+  stays in TRACK, and the model counts no slip. The model agrees with the RTL on every cycle,
+  so its slip count stands for the RTL's, which no port shows.
+* The sink compares every block from the noise to the end with PRBS31 and its counts are
+  never cleared. It counts no symbol slip, ends at the delay it found in TRACK, and sees no
+  block with more than ``LANES / 8`` wrong symbols (20 at 160 lanes, its own match limit),
+  which noise at these error rates does not reach.
 * The 8,192 cycles that start 1,024 cycles after the step hold at most 1.25 times the errors of
   the steady-state window, which must hold at least 500. With about 1,000 errors a window, the
   ratio of two equal windows has a standard deviation of about 4.5 percent, or 6.3 percent when
