@@ -12,6 +12,7 @@ package stg_ref_pkg;
   localparam int unsigned AGC_LANES = 16;
   localparam int unsigned AGC_MEAN_SHIFT = 4;
   localparam int unsigned AGC_MEAN_MAX = 255;
+  localparam int unsigned AGC_HALF_MAX = 511;  // gated mean to half a code
   localparam int unsigned VGA_RESET = 32;
   localparam int unsigned VGA_MAX = (1 << VGA_W) - 1;
   localparam int unsigned LOOP_GAIN_ONE = 16;  // sh(x, K) = x * 2^(16 - K)
@@ -156,6 +157,7 @@ package stg_ref_pkg;
     logic [15:0] gated_count;
     logic [7:0] gated_mean;  // of the last gated window that ended at its length
     logic converging;
+    logic rising;  // the last step was up
     logic [4:0] skip;
     logic [1:0] idle;  // cycle windows in a row in which no gated window ended
     logic gated_ended;  // a gated window ended during the present cycle window
@@ -200,6 +202,7 @@ package stg_ref_pkg;
     agc_state_t next;
     longint total;
     longint mean;
+    longint half;
     longint gated_total;
     longint gated_count;
     longint length;
@@ -207,6 +210,7 @@ package stg_ref_pkg;
     int band;
     int step;
     bit converging;
+    bit following;
     bit enter;
     bit gated_end;
     bit restart;
@@ -237,10 +241,21 @@ package stg_ref_pkg;
       if (gated_count == length && gate.ctrl.agc_en && mode.run) begin
         mean = gated_total >>> (gated_log2 + int'(AGC_MEAN_SHIFT));
         if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
+        half = gated_total >>> (gated_log2 + int'(AGC_MEAN_SHIFT) - 1);
+        if (half > AGC_HALF_MAX) half = AGC_HALF_MAX;
         next.gated_mean = 8'(mean);
-        if (mean > int'(gate.ctrl.agc_target) + band) step = -1;
-        else if (mean + band < int'(gate.ctrl.agc_target)) step = 1;
-        else converging = 1'b0;
+
+        // A move started in TRACK runs on to the lowest gain that reads the band centre
+        following = mode.track && converging;
+        if (following) begin
+          if (half < 2 * int'(gate.ctrl.agc_target) + 1) step = 1;
+          else if (!state.rising || mean > int'(gate.ctrl.agc_target) + band) step = -1;
+        end else if (mean > int'(gate.ctrl.agc_target) + band) begin
+          step = -1;
+        end else if (mean + band < int'(gate.ctrl.agc_target)) begin
+          step = 1;
+        end
+        if (step == 0) converging = 1'b0;
       end
     end
 
@@ -287,6 +302,7 @@ package stg_ref_pkg;
     if (step > 0 && state.vga_code != VGA_W'(VGA_MAX)) next.vga_code = state.vga_code + 1;
     if (step != 0) begin
       next.converging = 1'b1;
+      next.rising = step > 0;
       next.skip = 5'(skip_cycles);
     end else if (state.skip != 0) begin
       next.skip = state.skip - 1;

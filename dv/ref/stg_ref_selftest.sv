@@ -771,6 +771,7 @@ module stg_ref_selftest;
 
   task automatic test_agc_gated_hand();
     agc_state_t state;
+    agc_state_t follow;
     ctrl_grp_t ctrl;
     int cycle_measure = 16 * 24;  // cycle windows read the target
     agc_mode_t agc_state_mode = '{run: 1'b1, track: 1'b0, fast: 1'b1};
@@ -809,6 +810,41 @@ module stg_ref_selftest;
     state = agc_cycle(state, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 29), 12);
     expect_equal("mean 29 leaves the TRACK band", state.vga_code, 30);
     expect_equal("the step sets converging", state.converging, 1);
+    expect_equal("a step down clears rising", state.rising, 0);
+
+    // Following in TRACK, centre C = 49 half codes: down while at or above it, then up once
+    follow = state;
+    for (int cycle = 0; cycle < 12 + 4; cycle++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
+    expect_equal("following, half mean 50 steps down inside the band", follow.vga_code, 29);
+    for (int cycle = 0; cycle < 12 + 4; cycle++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 24), 12);
+    expect_equal("following, half mean 48 steps up", follow.vga_code, 30);
+    expect_equal("a step up sets rising", follow.rising, 1);
+    for (int cycle = 0; cycle < 12 + 4; cycle++) begin
+      agc_gate_t gate;
+      gate = gate_block(ctrl, 0, 24);
+      gate.measure += 8;
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate, 12);
+    end
+    expect_equal("following, half mean 49 after a rise holds", follow.vga_code, 30);
+    expect_equal("the hold ends following", follow.converging, 0);
+    for (int block = 0; block < 4; block++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 22), 12);
+    expect_equal("settled, mean 22 inside the TRACK band", follow.vga_code, 30);
+
+    // Following stops a rise above the centre only beyond the band
+    follow.converging = 1'b1;
+    follow.rising = 1'b1;
+    for (int block = 0; block < 4; block++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 26), 12);
+    expect_equal("following after a rise, mean 26 holds", follow.vga_code, 30);
+    follow.converging = 1'b1;
+    for (int block = 0; block < 4; block++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 27), 12);
+    expect_equal("following after a rise, mean 27 steps down", follow.vga_code, 29);
+    for (int cycle = 0; cycle < 12; cycle++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 9, 0), 12);
 
     // agc_run 0 fills and ends windows without a step
     for (int cycle = 0; cycle < 12; cycle++)
