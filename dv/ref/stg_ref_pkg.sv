@@ -12,7 +12,6 @@ package stg_ref_pkg;
   localparam int unsigned AGC_LANES = 16;
   localparam int unsigned AGC_MEAN_SHIFT = 4;
   localparam int unsigned AGC_MEAN_MAX = 255;
-  localparam int unsigned AGC_HALF_MAX = 511;  // gated mean to half a code
   localparam int unsigned VGA_RESET = 32;
   localparam int unsigned VGA_MAX = (1 << VGA_W) - 1;
   localparam int unsigned LOOP_GAIN_ONE = 16;  // sh(x, K) = x * 2^(16 - K)
@@ -195,6 +194,13 @@ package stg_ref_pkg;
     return measure;
   endfunction
 
+  // A decision down at code 0 or up at the top code is not a step
+  function automatic int agc_moving(int step, logic [VGA_W-1:0] code);
+    if (step < 0 && code == 0) return 0;
+    if (step > 0 && code == VGA_W'(VGA_MAX)) return 0;
+    return step;
+  endfunction
+
   // One cycle of both windows. measure and ctrl are those of the block at the trim output, gate
   // the block that meets the closed count at the detector on this cycle.
   function automatic agc_state_t agc_cycle(agc_state_t state, int measure, ctrl_grp_t ctrl,
@@ -202,7 +208,6 @@ package stg_ref_pkg;
     agc_state_t next;
     longint total;
     longint mean;
-    longint half;
     longint gated_total;
     longint gated_count;
     longint length;
@@ -211,6 +216,7 @@ package stg_ref_pkg;
     int step;
     bit converging;
     bit following;
+    bit idle_step;
     bit enter;
     bit gated_end;
     bit restart;
@@ -241,20 +247,21 @@ package stg_ref_pkg;
       if (gated_count == length && gate.ctrl.agc_en && mode.run) begin
         mean = gated_total >>> (gated_log2 + int'(AGC_MEAN_SHIFT));
         if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
-        half = gated_total >>> (gated_log2 + int'(AGC_MEAN_SHIFT) - 1);
-        if (half > AGC_HALF_MAX) half = AGC_HALF_MAX;
         next.gated_mean = 8'(mean);
 
-        // A move started in TRACK runs on to the lowest gain that reads the band centre
-        following = mode.track && converging;
+        // A move started in TRACK runs on to the lowest gain that reads above the target
+        following = converging && mode.track && state.track;
         if (following) begin
-          if (half < 2 * int'(gate.ctrl.agc_target) + 1) step = 1;
-          else if (!state.rising || mean > int'(gate.ctrl.agc_target) + band) step = -1;
+          if (mean <= int'(gate.ctrl.agc_target)) step = 1;
+          else if (!state.rising ||
+                   mean > int'(gate.ctrl.agc_target) + 2 * int'(gate.ctrl.agc_deadband))
+            step = -1;
         end else if (mean > int'(gate.ctrl.agc_target) + band) begin
           step = -1;
         end else if (mean + band < int'(gate.ctrl.agc_target)) begin
           step = 1;
         end
+        step = agc_moving(step, state.vga_code);
         if (step == 0) converging = 1'b0;
       end
     end
@@ -272,21 +279,22 @@ package stg_ref_pkg;
       next.mean = 8'(mean);
       band = (mode.track && !converging) ? 2 * int'(ctrl.agc_deadband) :
           int'(ctrl.agc_deadband);
+      idle_step = 1'b0;
       if (ctrl.agc_en && mode.run && !gated_end && mean >= int'(ctrl.sd_deassert)) begin
         if (ctrl.agc_ungated) begin
           if (mean > int'(ctrl.agc_target) + int'(ctrl.agc_deadband)) step = -1;
           else if (mean + int'(ctrl.agc_deadband) < int'(ctrl.agc_target)) step = 1;
-          restart = step != 0;
         end else if (mean > int'(ctrl.agc_target) + band) begin
           step = -1;
-          restart = 1'b1;
         end else if (mean + (mean >>> 3) + band < int'(ctrl.agc_target)) begin
           step = 1;
-          restart = 1'b1;
         end else if (state.idle == 2'(AGC_IDLE_MAX) && !state.gated_ended) begin
+          idle_step = 1'b1;
           if (mean > int'(ctrl.agc_target) + int'(ctrl.agc_deadband)) step = -1;
           else if (mean + int'(ctrl.agc_deadband) < int'(ctrl.agc_target)) step = 1;
         end
+        step = agc_moving(step, state.vga_code);
+        restart = step != 0 && !idle_step;
       end
       next.idle = next.gated_ended ? 2'd0 :
           (state.idle == 2'(AGC_IDLE_MAX)) ? state.idle : state.idle + 2'd1;

@@ -812,39 +812,55 @@ module stg_ref_selftest;
     expect_equal("the step sets converging", state.converging, 1);
     expect_equal("a step down clears rising", state.rising, 0);
 
-    // Following in TRACK, centre C = 49 half codes: down while at or above it, then up once
+    // Following in TRACK: down while above the target, then up once
     follow = state;
     for (int cycle = 0; cycle < 12 + 4; cycle++)
       follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
-    expect_equal("following, half mean 50 steps down inside the band", follow.vga_code, 29);
+    expect_equal("following, mean 25 steps down inside the band", follow.vga_code, 29);
     for (int cycle = 0; cycle < 12 + 4; cycle++)
       follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 24), 12);
-    expect_equal("following, half mean 48 steps up", follow.vga_code, 30);
+    expect_equal("following, mean 24 steps up", follow.vga_code, 30);
     expect_equal("a step up sets rising", follow.rising, 1);
-    for (int cycle = 0; cycle < 12 + 4; cycle++) begin
-      agc_gate_t gate;
-      gate = gate_block(ctrl, 0, 24);
-      gate.measure += 8;
-      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate, 12);
-    end
-    expect_equal("following, half mean 49 after a rise holds", follow.vga_code, 30);
+    for (int cycle = 0; cycle < 12 + 4; cycle++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
+    expect_equal("following, mean 25 after a rise holds", follow.vga_code, 30);
     expect_equal("the hold ends following", follow.converging, 0);
     for (int block = 0; block < 4; block++)
       follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 22), 12);
     expect_equal("settled, mean 22 inside the TRACK band", follow.vga_code, 30);
 
-    // Following stops a rise above the centre only beyond the band
-    follow.converging = 1'b1;
-    follow.rising = 1'b1;
-    for (int block = 0; block < 4; block++)
-      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 26), 12);
-    expect_equal("following after a rise, mean 26 holds", follow.vga_code, 30);
+    // After a rise a move turns down only beyond the TRACK band
     follow.converging = 1'b1;
     for (int block = 0; block < 4; block++)
-      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 27), 12);
-    expect_equal("following after a rise, mean 27 steps down", follow.vga_code, 29);
-    for (int cycle = 0; cycle < 12; cycle++)
-      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 9, 0), 12);
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 28), 12);
+    expect_equal("following after a rise, mean 28 holds", follow.vga_code, 30);
+    follow.converging = 1'b1;
+    for (int block = 0; block < 4; block++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 29), 12);
+    expect_equal("following after a rise, mean 29 steps down", follow.vga_code, 29);
+
+    // A window ending on the first TRACK cycle is judged with the wide band, not followed
+    follow = state;
+    follow.track = 1'b0;
+    follow.converging = 1'b1;
+    follow.skip = '0;
+    follow.gated_count = 16'd3;
+    follow.gated_total = 32'(3 * 16 * 25);
+    follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
+    expect_equal("first TRACK cycle, mean 25 holds", follow.vga_code, 30);
+    expect_equal("first TRACK cycle ends converging", follow.converging, 0);
+
+    // A decision beyond the top code is not a step
+    follow = state;
+    follow.vga_code = 6'(VGA_MAX);
+    follow.skip = '0;
+    follow.gated_count = 16'd3;
+    follow.gated_total = 32'(3 * 16 * 20);
+    follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 20), 12);
+    expect_equal("up at the top code holds", follow.vga_code, VGA_MAX);
+    expect_equal("and ends converging", follow.converging, 0);
+    expect_equal("and keeps rising", follow.rising, 0);
+    expect_equal("and starts no skip", follow.skip, 0);
 
     // agc_run 0 fills and ends windows without a step
     for (int cycle = 0; cycle < 12; cycle++)
