@@ -157,6 +157,7 @@ class stg_ref_adapt #(
     variant_e VARIANT = VARIANT_LR
 );
   localparam int COUNT = int'(adapt_coefs(VARIANT));
+  localparam longint FRACTION_HALF = longint'(1) <<< (ADAPT_FRAC - 1);  // half an LSB
 
   int pointer;
   longint fraction[COUNT];
@@ -170,15 +171,15 @@ class stg_ref_adapt #(
 
   function void reset();
     pointer = 0;
-    for (int position = 0; position < COUNT; position++) fraction[position] = 0;
+    for (int position = 0; position < COUNT; position++) fraction[position] = FRACTION_HALF;
     visits  = 0;
     writes  = 0;
     dropped = 0;
   endfunction
 
-  // Every flip restarts the accumulators from the coefficients of the new working set
+  // Every flip restarts the accumulators in the middle of the new working set's coefficients
   function void flip();
-    for (int position = 0; position < COUNT; position++) fraction[position] = 0;
+    for (int position = 0; position < COUNT; position++) fraction[position] = FRACTION_HALF;
   endfunction
 
   // One slicer block at the update point. block_set is the set named by the block's tag and
