@@ -156,6 +156,7 @@ package stg_ref_pkg;
     logic [15:0] gated_count;
     logic [7:0] gated_mean;  // of the last gated window that ended at its length
     logic converging;
+    logic rising;  // the last step was up
     logic [4:0] skip;
     logic [1:0] idle;  // cycle windows in a row in which no gated window ended
     logic gated_ended;  // a gated window ended during the present cycle window
@@ -193,6 +194,13 @@ package stg_ref_pkg;
     return measure;
   endfunction
 
+  // A decision down at code 0 or up at the top code is not a step
+  function automatic int agc_moving(int step, logic [VGA_W-1:0] code);
+    if (step < 0 && code == 0) return 0;
+    if (step > 0 && code == VGA_W'(VGA_MAX)) return 0;
+    return step;
+  endfunction
+
   // One cycle of both windows. measure and ctrl are those of the block at the trim output, gate
   // the block that meets the closed count at the detector on this cycle.
   function automatic agc_state_t agc_cycle(agc_state_t state, int measure, ctrl_grp_t ctrl,
@@ -207,6 +215,8 @@ package stg_ref_pkg;
     int band;
     int step;
     bit converging;
+    bit following;
+    bit idle_step;
     bit enter;
     bit gated_end;
     bit restart;
@@ -238,9 +248,21 @@ package stg_ref_pkg;
         mean = gated_total >>> (gated_log2 + int'(AGC_MEAN_SHIFT));
         if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
         next.gated_mean = 8'(mean);
-        if (mean > int'(gate.ctrl.agc_target) + band) step = -1;
-        else if (mean + band < int'(gate.ctrl.agc_target)) step = 1;
-        else converging = 1'b0;
+
+        // A move started in TRACK runs on to the lowest gain that reads above the target
+        following = converging && mode.track && state.track;
+        if (following) begin
+          if (mean <= int'(gate.ctrl.agc_target)) step = 1;
+          else if (!state.rising ||
+                   mean > int'(gate.ctrl.agc_target) + 2 * int'(gate.ctrl.agc_deadband))
+            step = -1;
+        end else if (mean > int'(gate.ctrl.agc_target) + band) begin
+          step = -1;
+        end else if (mean + band < int'(gate.ctrl.agc_target)) begin
+          step = 1;
+        end
+        step = agc_moving(step, state.vga_code);
+        if (step == 0) converging = 1'b0;
       end
     end
 
@@ -257,21 +279,22 @@ package stg_ref_pkg;
       next.mean = 8'(mean);
       band = (mode.track && !converging) ? 2 * int'(ctrl.agc_deadband) :
           int'(ctrl.agc_deadband);
+      idle_step = 1'b0;
       if (ctrl.agc_en && mode.run && !gated_end && mean >= int'(ctrl.sd_deassert)) begin
         if (ctrl.agc_ungated) begin
           if (mean > int'(ctrl.agc_target) + int'(ctrl.agc_deadband)) step = -1;
           else if (mean + int'(ctrl.agc_deadband) < int'(ctrl.agc_target)) step = 1;
-          restart = step != 0;
         end else if (mean > int'(ctrl.agc_target) + band) begin
           step = -1;
-          restart = 1'b1;
         end else if (mean + (mean >>> 3) + band < int'(ctrl.agc_target)) begin
           step = 1;
-          restart = 1'b1;
         end else if (state.idle == 2'(AGC_IDLE_MAX) && !state.gated_ended) begin
+          idle_step = 1'b1;
           if (mean > int'(ctrl.agc_target) + int'(ctrl.agc_deadband)) step = -1;
           else if (mean + int'(ctrl.agc_deadband) < int'(ctrl.agc_target)) step = 1;
         end
+        step = agc_moving(step, state.vga_code);
+        restart = step != 0 && !idle_step;
       end
       next.idle = next.gated_ended ? 2'd0 :
           (state.idle == 2'(AGC_IDLE_MAX)) ? state.idle : state.idle + 2'd1;
@@ -287,6 +310,7 @@ package stg_ref_pkg;
     if (step > 0 && state.vga_code != VGA_W'(VGA_MAX)) next.vga_code = state.vga_code + 1;
     if (step != 0) begin
       next.converging = 1'b1;
+      next.rising = step > 0;
       next.skip = 5'(skip_cycles);
     end else if (state.skip != 0) begin
       next.skip = state.skip - 1;
@@ -585,6 +609,15 @@ package stg_ref_pkg;
     return SIDE_NONE;
   endfunction
 
+  // Entry side of an open run, with the dead band T = CDR_ENTRY_THR * (LANES - 1)
+  localparam int unsigned CDR_ENTRY_THR = 14;
+
+  function automatic side_e entry_side_of(longint sum, longint threshold);
+    if (sum < -threshold) return SIDE_LATE;
+    if (sum > threshold) return SIDE_EARLY;
+    return SIDE_NONE;
+  endfunction
+
   localparam int unsigned FREQ_ACC_W = FREQ_W + FREQ_ACC_FRAC;
   localparam int unsigned INTEGRAL_ONE = FREQ_ACC_FRAC + LOOP_GAIN_ONE;  // i = pd_in << (31 - ki)
 
@@ -630,7 +663,8 @@ package stg_ref_pkg;
   // eye_thr of their own blocks, so a commit of eye_thr reaches W over the next eight blocks.
   function automatic run_state_t run_step(input run_state_t state, input int pd_in,
                                           input int closed, input ctrl_grp_t ctrl,
-                                          output bit late, output bit early);
+                                          output bit late, output bit early,
+                                          input longint entry_threshold = 0);
     run_state_t next;
     bit eye;
     bit judge;
@@ -699,7 +733,7 @@ package stg_ref_pkg;
     endcase
 
     if (judge) begin
-      entry = side_of(longint'(next.entry_sum));
+      entry = entry_side_of(longint'(next.entry_sum), entry_threshold);
       late  = state.exit_side == SIDE_LATE && entry == SIDE_EARLY;
       early = state.exit_side == SIDE_EARLY && entry == SIDE_LATE;
     end
@@ -1552,7 +1586,9 @@ package stg_ref_pkg;
       closed = closed_count(block.slicer_err, int'(set.ctrl.eye_thr));
       late = 1'b0;
       early = 1'b0;
-      if (taken) run = run_step(run, pd_in, closed, set.ctrl, late, early);
+      if (taken)
+        run = run_step(run, pd_in, closed, set.ctrl, late, early,
+                       longint'(CDR_ENTRY_THR) * longint'(LANES - 1));
 
       // Slips are masked during a ramp and for CDR_ESCAPE_DELAY cycles after it
       masked = ramp.on || ramp.mask != 0;

@@ -444,7 +444,8 @@ module stg_ref_selftest;
   // Blocks taken in from reset with closed counts c[n]. pd_d[n] is the pd_in of the block that
   // block n classifies, so it is fed four blocks earlier. slips[n] is {late, early} of block n.
   task automatic run_blocks(input ctrl_grp_t ctrl, input int closed[$], input int classified[$],
-                            output run_state_t state, output bit [1:0] slips[$]);
+                            output run_state_t state, output bit [1:0] slips[$],
+                            input longint entry_threshold = 0);
     bit late;
     bit early;
     state = '0;
@@ -452,7 +453,7 @@ module stg_ref_selftest;
     foreach (closed[n]) begin
       int pd_in;
       pd_in = (n + CDR_EYE_LAG < classified.size()) ? classified[n+CDR_EYE_LAG] : 0;
-      state = run_step(state, pd_in, closed[n], ctrl, late, early);
+      state = run_step(state, pd_in, closed[n], ctrl, late, early, entry_threshold);
       slips.push_back({late, early});
     end
   endtask
@@ -478,14 +479,14 @@ module stg_ref_selftest;
   // the burst and second_pd from there on.
   task automatic burst_pattern(input ctrl_grp_t ctrl, input int length, input int first_pd,
                                input int second_pd, input int noise, output run_state_t state,
-                               output bit [1:0] slips[$]);
+                               output bit [1:0] slips[$], input longint entry_threshold = 0);
     int closed[$];
     int classified[$];
     for (int n = 0; n < 12 + length + 16; n++) begin
       closed.push_back((n >= 12 && n < 12 + length) ? 16 : noise);
       classified.push_back((n < 7) ? 0 : (n < 12 + length) ? first_pd : second_pd);
     end
-    run_blocks(ctrl, closed, classified, state, slips);
+    run_blocks(ctrl, closed, classified, state, slips, entry_threshold);
   endtask
 
   task automatic test_run_hand();
@@ -558,6 +559,17 @@ module stg_ref_selftest;
     expect_slips("four closed blocks, early then late", slips, " 23E");
     burst_pattern(ctrl, 4, 10, 10, 0, state, slips);
     expect_slips("four closed blocks, same side", slips, "");
+
+    // Entry dead band: the entry sum of 20 must lie beyond T, and the exit side keeps the sign
+    burst_pattern(ctrl, 4, -10, 10, 0, state, slips, 19);
+    expect_slips("entry sum 20 beyond T = 19", slips, " 23L");
+    burst_pattern(ctrl, 4, -10, 10, 0, state, slips, 20);
+    expect_slips("entry sum 20 at T = 20", slips, "");
+    burst_pattern(ctrl, 4, 10, -10, 0, state, slips, 20);
+    expect_slips("entry sum -20 at T = 20", slips, "");
+    burst_pattern(ctrl, 4, 1, -10, 0, state, slips, 19);
+    expect_slips("exit sum 2 within T, entry beyond it", slips, " 23E");
+    expect_equal("entry side dead band T at 160 lanes", CDR_ENTRY_THR * (160 - 1), 2226);
 
     // Two closed blocks leave W at 32 and the eye open in LR, also over a W of 12 from noise
     burst_pattern(ctrl, 2, -10, 10, 0, state, slips);
@@ -771,6 +783,7 @@ module stg_ref_selftest;
 
   task automatic test_agc_gated_hand();
     agc_state_t state;
+    agc_state_t follow;
     ctrl_grp_t ctrl;
     int cycle_measure = 16 * 24;  // cycle windows read the target
     agc_mode_t agc_state_mode = '{run: 1'b1, track: 1'b0, fast: 1'b1};
@@ -809,6 +822,57 @@ module stg_ref_selftest;
     state = agc_cycle(state, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 29), 12);
     expect_equal("mean 29 leaves the TRACK band", state.vga_code, 30);
     expect_equal("the step sets converging", state.converging, 1);
+    expect_equal("a step down clears rising", state.rising, 0);
+
+    // Following in TRACK: down while above the target, then up once
+    follow = state;
+    for (int cycle = 0; cycle < 12 + 4; cycle++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
+    expect_equal("following, mean 25 steps down inside the band", follow.vga_code, 29);
+    for (int cycle = 0; cycle < 12 + 4; cycle++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 24), 12);
+    expect_equal("following, mean 24 steps up", follow.vga_code, 30);
+    expect_equal("a step up sets rising", follow.rising, 1);
+    for (int cycle = 0; cycle < 12 + 4; cycle++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
+    expect_equal("following, mean 25 after a rise holds", follow.vga_code, 30);
+    expect_equal("the hold ends following", follow.converging, 0);
+    for (int block = 0; block < 4; block++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 22), 12);
+    expect_equal("settled, mean 22 inside the TRACK band", follow.vga_code, 30);
+
+    // After a rise a move turns down only beyond the TRACK band
+    follow.converging = 1'b1;
+    for (int block = 0; block < 4; block++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 28), 12);
+    expect_equal("following after a rise, mean 28 holds", follow.vga_code, 30);
+    follow.converging = 1'b1;
+    for (int block = 0; block < 4; block++)
+      follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 29), 12);
+    expect_equal("following after a rise, mean 29 steps down", follow.vga_code, 29);
+
+    // A window ending on the first TRACK cycle is judged with the wide band, not followed
+    follow = state;
+    follow.track = 1'b0;
+    follow.converging = 1'b1;
+    follow.skip = '0;
+    follow.gated_count = 16'd3;
+    follow.gated_total = 32'(3 * 16 * 25);
+    follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
+    expect_equal("first TRACK cycle, mean 25 holds", follow.vga_code, 30);
+    expect_equal("first TRACK cycle ends converging", follow.converging, 0);
+
+    // A decision beyond the top code is not a step
+    follow = state;
+    follow.vga_code = 6'(VGA_MAX);
+    follow.skip = '0;
+    follow.gated_count = 16'd3;
+    follow.gated_total = 32'(3 * 16 * 20);
+    follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 20), 12);
+    expect_equal("up at the top code holds", follow.vga_code, VGA_MAX);
+    expect_equal("and ends converging", follow.converging, 0);
+    expect_equal("and keeps rising", follow.rising, 0);
+    expect_equal("and starts no skip", follow.skip, 0);
 
     // agc_run 0 fills and ends windows without a step
     for (int cycle = 0; cycle < 12; cycle++)
