@@ -609,15 +609,6 @@ package stg_ref_pkg;
     return SIDE_NONE;
   endfunction
 
-  // Entry side of an open run, with the dead band T = CDR_ENTRY_THR * (LANES - 1)
-  localparam int unsigned CDR_ENTRY_THR = 14;
-
-  function automatic side_e entry_side_of(longint sum, longint threshold);
-    if (sum < -threshold) return SIDE_LATE;
-    if (sum > threshold) return SIDE_EARLY;
-    return SIDE_NONE;
-  endfunction
-
   localparam int unsigned FREQ_ACC_W = FREQ_W + FREQ_ACC_FRAC;
   localparam int unsigned INTEGRAL_ONE = FREQ_ACC_FRAC + LOOP_GAIN_ONE;  // i = pd_in << (31 - ki)
 
@@ -663,8 +654,7 @@ package stg_ref_pkg;
   // eye_thr of their own blocks, so a commit of eye_thr reaches W over the next eight blocks.
   function automatic run_state_t run_step(input run_state_t state, input int pd_in,
                                           input int closed, input ctrl_grp_t ctrl,
-                                          output bit late, output bit early,
-                                          input longint entry_threshold = 0);
+                                          output bit late, output bit early);
     run_state_t next;
     bit eye;
     bit judge;
@@ -733,7 +723,7 @@ package stg_ref_pkg;
     endcase
 
     if (judge) begin
-      entry = entry_side_of(longint'(next.entry_sum), entry_threshold);
+      entry = side_of(longint'(next.entry_sum));
       late  = state.exit_side == SIDE_LATE && entry == SIDE_EARLY;
       early = state.exit_side == SIDE_EARLY && entry == SIDE_LATE;
     end
@@ -1586,9 +1576,7 @@ package stg_ref_pkg;
       closed = closed_count(block.slicer_err, int'(set.ctrl.eye_thr));
       late = 1'b0;
       early = 1'b0;
-      if (taken)
-        run = run_step(run, pd_in, closed, set.ctrl, late, early,
-                       longint'(CDR_ENTRY_THR) * longint'(LANES - 1));
+      if (taken) run = run_step(run, pd_in, closed, set.ctrl, late, early);
 
       // Slips are masked during a ramp and for CDR_ESCAPE_DELAY cycles after it
       masked = ramp.on || ramp.mask != 0;

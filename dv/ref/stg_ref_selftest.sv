@@ -444,8 +444,7 @@ module stg_ref_selftest;
   // Blocks taken in from reset with closed counts c[n]. pd_d[n] is the pd_in of the block that
   // block n classifies, so it is fed four blocks earlier. slips[n] is {late, early} of block n.
   task automatic run_blocks(input ctrl_grp_t ctrl, input int closed[$], input int classified[$],
-                            output run_state_t state, output bit [1:0] slips[$],
-                            input longint entry_threshold = 0);
+                            output run_state_t state, output bit [1:0] slips[$]);
     bit late;
     bit early;
     state = '0;
@@ -453,7 +452,7 @@ module stg_ref_selftest;
     foreach (closed[n]) begin
       int pd_in;
       pd_in = (n + CDR_EYE_LAG < classified.size()) ? classified[n+CDR_EYE_LAG] : 0;
-      state = run_step(state, pd_in, closed[n], ctrl, late, early, entry_threshold);
+      state = run_step(state, pd_in, closed[n], ctrl, late, early);
       slips.push_back({late, early});
     end
   endtask
@@ -479,14 +478,14 @@ module stg_ref_selftest;
   // the burst and second_pd from there on.
   task automatic burst_pattern(input ctrl_grp_t ctrl, input int length, input int first_pd,
                                input int second_pd, input int noise, output run_state_t state,
-                               output bit [1:0] slips[$], input longint entry_threshold = 0);
+                               output bit [1:0] slips[$]);
     int closed[$];
     int classified[$];
     for (int n = 0; n < 12 + length + 16; n++) begin
       closed.push_back((n >= 12 && n < 12 + length) ? 16 : noise);
       classified.push_back((n < 7) ? 0 : (n < 12 + length) ? first_pd : second_pd);
     end
-    run_blocks(ctrl, closed, classified, state, slips, entry_threshold);
+    run_blocks(ctrl, closed, classified, state, slips);
   endtask
 
   task automatic test_run_hand();
@@ -559,17 +558,6 @@ module stg_ref_selftest;
     expect_slips("four closed blocks, early then late", slips, " 23E");
     burst_pattern(ctrl, 4, 10, 10, 0, state, slips);
     expect_slips("four closed blocks, same side", slips, "");
-
-    // Entry dead band: the entry sum of 20 must lie beyond T, and the exit side keeps the sign
-    burst_pattern(ctrl, 4, -10, 10, 0, state, slips, 19);
-    expect_slips("entry sum 20 beyond T = 19", slips, " 23L");
-    burst_pattern(ctrl, 4, -10, 10, 0, state, slips, 20);
-    expect_slips("entry sum 20 at T = 20", slips, "");
-    burst_pattern(ctrl, 4, 10, -10, 0, state, slips, 20);
-    expect_slips("entry sum -20 at T = 20", slips, "");
-    burst_pattern(ctrl, 4, 1, -10, 0, state, slips, 19);
-    expect_slips("exit sum 2 within T, entry beyond it", slips, " 23E");
-    expect_equal("entry side dead band T at 160 lanes", CDR_ENTRY_THR * (160 - 1), 2226);
 
     // Two closed blocks leave W at 32 and the eye open in LR, also over a W of 12 from noise
     burst_pattern(ctrl, 2, -10, 10, 0, state, slips);
