@@ -114,6 +114,34 @@ module stg_cdr_chk
   int eye_taken;  // blocks taken in since reset, saturating
   int eye_sum;  // W of the stage 3 block
 
+  // Run classifier state, kept apart from the design's
+  typedef enum int {
+    RUN_LATE  = -1,
+    RUN_NONE  = 0,
+    RUN_EARLY = 1
+  } run_side_e;
+
+  localparam int unsigned ENTRY_THR = CDR_ENTRY_THR * (LANES - 1);
+
+  longint run_lag[CDR_EYE_LAG];  // pd_in of the last blocks taken in, newest first
+  logic run_eye;
+  logic run_pending;
+  run_side_e run_exit;
+  run_side_e run_snapshot;
+  longint run_entry;
+  int run_count;
+  longint run_tail[CDR_SIDE_BLOCKS];  // newest first
+  logic run_eye_next;
+  logic run_pending_next;
+  run_side_e run_exit_next;
+  run_side_e run_snapshot_next;
+  longint run_entry_next;
+  int run_count_next;
+  longint run_tail_next[CDR_SIDE_BLOCKS];
+  logic run_judge;
+  logic late_expected;
+  logic early_expected;
+
   assign gear = sum_tag ? set1.gear : set0.gear;
   assign ctrl = sum_tag ? set1.ctrl : set0.ctrl;
 
@@ -165,6 +193,92 @@ module stg_cdr_chk
 
   assign step_offset   = code_offset(theta[THETA_W-1-:PI_W], freq_code_q);
   assign manual_offset = code_offset(theta[THETA_W-1-:PI_W], code_q);
+
+  // RUN CLASSIFIER
+  function automatic run_side_e side_of(longint sum, longint dead_band);
+    if (sum < -dead_band) return RUN_LATE;
+    if (sum > dead_band) return RUN_EARLY;
+    return RUN_NONE;
+  endfunction
+
+  always_comb begin
+    longint delayed;
+    longint tail_sum;
+    delayed = run_lag[CDR_EYE_LAG-1];
+    tail_sum = 0;
+    late_expected = 1'b0;
+    early_expected = 1'b0;
+    run_eye_next = run_eye;
+    if (take && (eye_taken >= CDR_EYE_BLOCKS - 1)) begin
+      if (eye_sum < int'(ctrl.eye_open)) run_eye_next = 1'b1;
+      else if (eye_sum > int'(ctrl.eye_closed)) run_eye_next = 1'b0;
+    end
+    run_pending_next = run_pending;
+    run_exit_next = run_exit;
+    run_snapshot_next = run_snapshot;
+    run_entry_next = run_entry;
+    run_count_next = run_count;
+    run_tail_next = run_tail;
+    run_judge = 1'b0;
+    if (take && !run_eye && run_eye_next) begin
+      run_entry_next = delayed;
+      run_count_next = 1;
+      run_pending_next = run_exit != RUN_NONE;
+      run_tail_next = '{default: 0};
+      run_tail_next[0] = delayed;
+      run_snapshot_next = side_of(delayed, 0);
+      if (run_pending_next && (CDR_SIDE_BLOCKS == 1)) begin
+        run_judge = 1'b1;
+        run_pending_next = 1'b0;
+      end
+    end else if (take && run_eye && run_eye_next) begin
+      if (run_count < CDR_SIDE_BLOCKS) begin
+        run_entry_next = run_entry + delayed;
+        run_count_next = run_count + 1;
+        if (run_pending && (run_count_next == CDR_SIDE_BLOCKS)) begin
+          run_judge = 1'b1;
+          run_pending_next = 1'b0;
+        end
+      end
+      for (int i = CDR_SIDE_BLOCKS - 1; i > 0; i--) run_tail_next[i] = run_tail[i-1];
+      run_tail_next[0] = delayed;
+      for (int i = 0; i < CDR_SIDE_BLOCKS; i++) tail_sum += run_tail_next[i];
+      if (eye_sum < int'(ctrl.eye_open)) run_snapshot_next = side_of(tail_sum, 0);
+    end else if (take && run_eye && !run_eye_next) begin
+      run_judge = run_pending;
+      run_pending_next = 1'b0;
+      run_exit_next = run_snapshot;
+    end
+    if (run_judge) begin
+      late_expected = (run_exit == RUN_LATE)
+          && (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_EARLY);
+      early_expected = (run_exit == RUN_EARLY)
+          && (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_LATE);
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      run_lag <= '{default: 0};
+      run_eye <= 1'b0;
+      run_pending <= 1'b0;
+      run_exit <= RUN_NONE;
+      run_snapshot <= RUN_NONE;
+      run_entry <= 0;
+      run_count <= 0;
+      run_tail <= '{default: 0};
+    end else if (take) begin
+      run_lag[0] <= longint'(pd_in);
+      for (int i = 1; i < CDR_EYE_LAG; i++) run_lag[i] <= run_lag[i-1];
+      run_eye <= run_eye_next;
+      run_pending <= run_pending_next;
+      run_exit <= run_exit_next;
+      run_snapshot <= run_snapshot_next;
+      run_entry <= run_entry_next;
+      run_count <= run_count_next;
+      run_tail <= run_tail_next;
+    end
+  end
 
   // DETECTOR LATENCY
   a_sum_valid :
@@ -279,6 +393,14 @@ module stg_cdr_chk
   a_ramp_detector_off :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     ramp_apply |-> (pd_loop == '0) && ramp_on);
+
+  // SLIP CLASSIFICATION
+  a_run_eye :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) take |=> eye == run_eye);
+
+  a_slip_classified :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (late == (late_expected && !masked)) && (early == (early_expected && !masked)));
 
   a_ramp_masks :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) ramp_on |-> masked);
