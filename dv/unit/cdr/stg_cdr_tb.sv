@@ -1091,6 +1091,62 @@ module stg_cdr_tb;
     expect_that(trace_mismatches == 0, "slip_stats: traced closed counts match the detector");
   endtask
 
+  // LEVEL STEPS IN THE TRACKING GEAR
+  // Lock at +200 ppm with 0.1 UI of jitter, the tracking gear, noise of +noise_rms and the AGC
+  // in TRACK, then a line level step of +2 dB and one of -2 dB back, each followed for
+  // LEVEL_STEP_CYCLES. The fixed slicer references bias the detector until the AGC has followed,
+  // and neither step may count a slip, drop lock or slip the data.
+  localparam int LEVEL_STEP_CYCLES = 8192;
+  localparam real LEVEL_STEP_DB[2] = '{2.0, -2.0};
+
+  task automatic test_level_step();
+    /*verilator no_inline_task*/
+    set_t   acquisition = agc_set();
+    set_t   tracking = agc_set();
+    real    noise = (VARIANT == VARIANT_LR) ? 3.2 : 3.65;
+    longint lock_time;
+    void'($value$plusargs("noise_rms=%f", noise));
+    tracking.gear = gear_trk_default();
+    sj_ui = 0.1;
+    agc_run = 1'b0;
+    agc_track = 1'b0;
+    start_loop(eye_centre(), 200.0, acquisition);
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "level_step: lock at +200 ppm");
+    if (lock_time < 0) return;
+    flip_to(tracking);
+    wait_cycles(3000);
+    channel.noise_rms = noise;
+    agc_track = 1'b1;
+    agc_run = 1'b1;
+    wait_cycles(4000);
+    sink.armed = 1'b1;
+    wait_cycles(LOCK_BLOCKS);
+    expect_that(lock && sink.aligned, "level_step: locked and aligned before the steps");
+
+    foreach (LEVEL_STEP_DB[i]) begin
+      longint late_before = slips_late_seen;
+      longint early_before = slips_early_seen;
+      longint sink_before = sink.slips;
+      longint low_cycles = 0;
+      int     vga_before = int'(vga_code);
+      string  label = $sformatf("level_step: %0.1f dB", LEVEL_STEP_DB[i]);
+      channel.amplitude *= 10.0 ** (LEVEL_STEP_DB[i] / 20.0);
+      for (int c = 0; c < LEVEL_STEP_CYCLES; c++) begin
+        wait_cycles(1);
+        if (!lock) low_cycles++;
+      end
+      $display("%s: vga_code %0d to %0d, slips %0d late %0d early, lock low on %0d cycles, sink slips %0d",
+               label, vga_before, vga_code, slips_late_seen - late_before,
+               slips_early_seen - early_before, low_cycles, sink.slips - sink_before);
+      expect_that(slips_late_seen == late_before && slips_early_seen == early_before, $sformatf(
+                  "%s: no slip classified", label));
+      expect_that(low_cycles == 0, $sformatf("%s: lock held on every cycle", label));
+      expect_that(sink.slips == sink_before && sink.aligned, $sformatf(
+                  "%s: no symbol slip at the sink", label));
+    end
+  endtask
+
   // AGC AND SIGNAL DETECT
   localparam real VGA_STEP_DB = 0.25;
 
@@ -1363,6 +1419,7 @@ module stg_cdr_tb;
       "noise_hold_p200": test_noise_hold(200.0);
       "noise_hold_m200": test_noise_hold(-200.0);
       "slip_stats": test_slip_stats();
+      "level_step": test_level_step();
       "agc_up": check_agc(16);
       "agc_down": check_agc(-16);
       "sigdet": test_sigdet();
