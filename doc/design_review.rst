@@ -487,3 +487,49 @@ specification (Input trim).
    the old set and a cycle window of the new set end on one cycle.", "At most one window is
    judged on a cycle, the gated one if it ends.", "trim checker ``a_vga_step``,
    ``trim16_random`` with random ``agc_ungated`` commits"
+
+Review of the entry dead band revision
+--------------------------------------
+
+The proposal gave both run sides a dead band of ``CDR_ENTRY_THR`` = 14 per detector term
+(2,226 at 160 lanes), so that the closing of a level step at the eye centre stops counting as
+a slip. After the review the dead band applies to the entry side only, and the exit side keeps
+its sign. The LR walk of the -2 dB step that the trace showed is not prevented by either.
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "ED-1", "high", "After a -2 dB LR step the detector bias walks the phase one UI inside the
+   closed run, the exit side comes from blocks at the eye centre and the entry side is
+   decisive. The sign rule counts such a walk when the exit happens to read the other way; a
+   dead band on the exit as well would count none (0 of 6 data slips of the unit-bench level
+   study, against 3 of 6).", "The dead band applies to the entry side only. The walk is
+   counted as often as before (3 of 6), and the walk itself stays a known issue.",
+   "``cdr_lr160_level_step``, ``lr160_agc_step_down`` (both known failures)"
+   "ED-2", "medium", "The detector's signal scales with the lanes and its noise with their
+   square root, so at 32 and 16 lanes ``T`` is close to the noise at the centre (about 1.1 and
+   0.7 deviations by the review's estimate) and filters less.", "None. The product runs 160
+   lanes, and at 32 lanes the dead band still filters more than the sign rule. Scaling ``R``
+   with the lanes was not tried.", "``cdr_*32_slip``, ``cdr_*32_slip_noise``,
+   ``cdr_*32_noise_hold_*``, ``cdr_*32_escape``"
+   "ED-3", "medium", "SR had no figures behind ``T``.", "Measured at 160 lanes: the centre
+   sum is 0 ± 987 rms at 2.6e-3 and lies beyond ``T`` on 0.65 percent of blocks each way; real
+   slips enter with at least 5,289 (+300 ppm) and 6,175 (-200 ppm with jitter). The 5 false
+   slips of the SR level study are excursions under the rule.", "``cdr_sr160_level_step``,
+   ``sr160_agc_step_up``, ``cdr_sr160_acquire_*``"
+   "ED-4", "medium", "The exit of a level step is clean only if ``c`` rises fast; a slower
+   rise puts biased blocks in the exit, and the pull-back entry then reads the other way.",
+   "The exit keeps its sign, so the rule no longer relies on a clean exit. Such a case needs
+   a pull-back entry beyond ``T``, and the largest measured was 1,974.",
+   "``cdr_*160_level_step`` (2 dB steps only; no run with a slow level ramp)"
+   "ED-5", "medium", "The margins hold only where they were measured, and no acquisition time
+   with ``T`` was given. Under 0.1 UI of jitter at 4.25 MHz far more centre sums lie beyond
+   ``T``.", "With the dead band on the entry alone the weakest real slip measured is 3,051
+   (1.37 ``T``), the tracking push. Acquisition times are those of the ``cdr`` group. The
+   4.25 MHz case was not measured, and no test applies such jitter.", "``cdr_*_acquire_*``,
+   ``cdr_*160_acquire_*_sj``, ``*160_seq_channel_*``"
+   "ED-6", "low", "The proposed text dropped the only false-slip rate and gave none in its
+   place.", "The specification gives the share of closings at the centre judged as slips,
+   about 0.2 percent in LR and 0.6 percent in SR.", "figures of the unit-bench study, no
+   test"
