@@ -250,10 +250,10 @@ module stg_cdr_chk
       run_exit_next = run_snapshot;
     end
     if (run_judge) begin
-      late_expected = (run_exit == RUN_LATE)
-          && (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_EARLY);
-      early_expected = (run_exit == RUN_EARLY)
-          && (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_LATE);
+      late_expected = (run_exit == RUN_LATE) &&
+          (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_EARLY);
+      early_expected = (run_exit == RUN_EARLY) &&
+          (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_LATE);
     end
   end
 
