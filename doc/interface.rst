@@ -1109,10 +1109,8 @@ lane decisions.
 An open run is a sequence of classified blocks with ``E = 1`` after them, and a closed run
 one with ``E = 0``. With ``R = 2`` (``CDR_SIDE_BLOCKS``), the side of a sum ``S`` of
 ``pd_d`` is late when ``S < 0``, early when ``S > 0`` and none when ``S = 0`` (the detector
-is negative when sampling late). The entry side of an open run is decided on the sum over
-its first R blocks, or over all its blocks if it is shorter, with a dead band: it is late when
-that sum is below ``-T``, early when it is above ``T`` and none otherwise, where ``T =
-CDR_ENTRY_THR * (LANES - 1)`` and ``CDR_ENTRY_THR`` = 14 (``T`` = 2,226 at 160 lanes). Its exit side is taken where
+is negative when sampling late). The entry side of an open run is the side of the sum over
+its first R blocks, or over all its blocks if it is shorter. Its exit side is taken where
 ``W`` last rose past ``eye_open`` within the run: it is the side of the sum over the last
 min(R, k) blocks of the run up to and including its last block with ``W < eye_open``, where
 k is the number of blocks of the run up to that block. Every open run has such a block,
@@ -1169,29 +1167,8 @@ same state with the first block taken in afterwards. Only the DSP reset clears i
 
 At the eye centre and symbol error rates up to 3e-3, a burst of fully closed blocks
 (``c`` = 16) of up to 2 blocks in LR and 1 block in SR leaves ``E`` open. A longer burst
-closes it, and the closed run is then judged like any other.
-
-After a real slip the phase enters the next eye at its edge, where the detector is strong.
-A closing that begins and ends near the eye centre, from a burst of noise or a level step,
-enters with a small sum, so the dead band judges it an excursion. The figures behind ``T``
-come from the clock-recovery unit testbench at 160 lanes in the tracking gear with 0.1 UI of
-jitter at 531 kHz and +200 ppm:
-
-* At the eye centre the sum over two blocks is 0 ± 918 rms in LR at 1e-3 and 0 ± 987 in SR
-  at 2.6e-3. It lies beyond ``T`` in a given direction on 0.23 percent of the blocks in LR
-  and 0.65 percent in SR, so a closing at the centre counts as a slip with a probability of
-  about 0.2 percent in LR and 0.6 percent in SR (the entry beyond ``T`` either way, the exit
-  the other way).
-* The entry sum of real slips was at least 3,625 in LR and 5,289 in SR over the slips of
-  acquisition at +300 ppm from 8 start codes (185 and 194 slips), at least 5,322 and 6,175
-  at -200 ppm with jitter, and at least 3,051 when the phase was pushed one UI in 64 cycles
-  in the tracking gear.
-
-A level step in the tracking gear closes the eye against the slicer references, whose levels
-and feedback tap follow the line only through the AGC, and it biases the detector until the
-AGC has stepped (by up to about 2,400 per block at 160 lanes after 2 dB). The loop follows the
-bias to a displaced point and returns when the AGC has followed, and the dead band keeps that
-return from counting as a slip.
+closes it, and the closed run is then judged like any other, which counts a slip about
+half the time.
 
 The acquisition preset's ``faid_step`` of 255 steps ``f`` by about a quarter code per
 cycle per slip, so from 300 ppm at 160 lanes (6.144 codes per cycle) about 25 slips bring
@@ -1344,8 +1321,8 @@ zeros without noise.
   would open the eye only past its centre. The exit side is taken where ``W`` last rose
   past ``eye_open``, because ``W`` reaches ``eye_closed`` only several blocks later.
 * By the binomial law noise alone closes the eye at the centre about once in 10^11 s in LR
-  at 3.2e-3 and once in 4 hours in SR at 2.6e-3. The entry dead band judges about 0.2
-  percent (LR) and 0.6 percent (SR) of these closings as slips.
+  at 3.2e-3 and once in 4 hours in SR at 2.6e-3. Half of these closings are judged as
+  slips.
 
 Adaptation
 ----------

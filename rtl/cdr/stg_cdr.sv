@@ -64,9 +64,7 @@ module stg_cdr
   assign gear = sum_tag ? sets.set1.gear : sets.set0.gear;
 
   // SLIPS AND ESCAPE
-  stg_cdr_freq #(
-      .LANES(LANES)
-  ) u_freq (
+  stg_cdr_freq u_freq (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),
       .take(take),

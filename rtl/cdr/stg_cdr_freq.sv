@@ -1,9 +1,7 @@
 // Eye state, open-run slip classifier and false-lock escape ramp of the clock recovery.
 module stg_cdr_freq
   import stg_pkg::*;
-#(
-    parameter int unsigned LANES = 160
-) (
+(
     input logic clk_dsp,
     input logic rst_dsp_n,
     input logic take,  // stage 3 block is taken in by the loop
@@ -42,22 +40,10 @@ module stg_cdr_freq
 
   typedef logic signed [SIDE_SUM_W-1:0] side_sum_t;
 
-  localparam side_sum_t ENTRY_THR = side_sum_t'(CDR_ENTRY_THR * (LANES - 1));
-
   function automatic side_e side_of(side_sum_t sum);
     if (sum[SIDE_SUM_W-1]) begin
       return SIDE_LATE;
     end else if (sum != '0) begin
-      return SIDE_EARLY;
-    end
-    return SIDE_NONE;
-  endfunction
-
-  // Entry sums within the dead band have no side
-  function automatic side_e entry_side_of(side_sum_t sum);
-    if (sum < -ENTRY_THR) begin
-      return SIDE_LATE;
-    end else if (sum > ENTRY_THR) begin
       return SIDE_EARLY;
     end
     return SIDE_NONE;
@@ -181,14 +167,14 @@ module stg_cdr_freq
   always_comb begin
     judge = 1'b0;
     judge_exit = exit_side;
-    judge_entry = entry_side_of(entry_next);
+    judge_entry = side_of(entry_next);
     if (run_starts) begin
       judge = (exit_side != SIDE_NONE) && (entry_count_next == SIDE_BLOCKS);
     end else if (run_continues) begin
       judge = pending && (entry_count != SIDE_BLOCKS) && (entry_count_next == SIDE_BLOCKS);
     end else if (run_ends) begin
       judge = pending;
-      judge_entry = entry_side_of(entry_sum);
+      judge_entry = side_of(entry_sum);
     end
   end
 

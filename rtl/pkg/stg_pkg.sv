@@ -53,7 +53,6 @@ package stg_pkg;
   localparam int unsigned CDR_EYE_LAG = 4;  // blocks from the newest to the classified block
   localparam int unsigned EYE_SUM_W = 8;  // W, 0 to 128
   localparam int unsigned CDR_SIDE_BLOCKS = 2;  // blocks that give the side of an open run
-  localparam int unsigned CDR_ENTRY_THR = 14;  // entry side dead band per detector term
   localparam int unsigned CDR_ESCAPE_DELAY = 32;  // ramp blocks before the eye is looked at
 
   // LATENCIES IN DSP CYCLES
