@@ -121,8 +121,6 @@ module stg_cdr_chk
     RUN_EARLY = 1
   } run_side_e;
 
-  localparam int unsigned ENTRY_THR = CDR_ENTRY_THR * (LANES - 1);
-
   longint run_lag[CDR_EYE_LAG];  // pd_in of the last blocks taken in, newest first
   logic run_eye;
   logic run_pending;
@@ -195,9 +193,9 @@ module stg_cdr_chk
   assign manual_offset = code_offset(theta[THETA_W-1-:PI_W], code_q);
 
   // RUN CLASSIFIER
-  function automatic run_side_e side_of(longint sum, longint dead_band);
-    if (sum < -dead_band) return RUN_LATE;
-    if (sum > dead_band) return RUN_EARLY;
+  function automatic run_side_e side_of(longint sum);
+    if (sum < 0) return RUN_LATE;
+    if (sum > 0) return RUN_EARLY;
     return RUN_NONE;
   endfunction
 
@@ -226,7 +224,7 @@ module stg_cdr_chk
       run_pending_next = run_exit != RUN_NONE;
       run_tail_next = '{default: 0};
       run_tail_next[0] = delayed;
-      run_snapshot_next = side_of(delayed, 0);
+      run_snapshot_next = side_of(delayed);
       if (run_pending_next && (CDR_SIDE_BLOCKS == 1)) begin
         run_judge = 1'b1;
         run_pending_next = 1'b0;
@@ -243,17 +241,15 @@ module stg_cdr_chk
       for (int i = CDR_SIDE_BLOCKS - 1; i > 0; i--) run_tail_next[i] = run_tail[i-1];
       run_tail_next[0] = delayed;
       for (int i = 0; i < CDR_SIDE_BLOCKS; i++) tail_sum += run_tail_next[i];
-      if (eye_sum < int'(ctrl.eye_open)) run_snapshot_next = side_of(tail_sum, 0);
+      if (eye_sum < int'(ctrl.eye_open)) run_snapshot_next = side_of(tail_sum);
     end else if (take && run_eye && !run_eye_next) begin
       run_judge = run_pending;
       run_pending_next = 1'b0;
       run_exit_next = run_snapshot;
     end
     if (run_judge) begin
-      late_expected = (run_exit == RUN_LATE) &&
-          (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_EARLY);
-      early_expected = (run_exit == RUN_EARLY) &&
-          (side_of(run_entry_next, longint'(ENTRY_THR)) == RUN_LATE);
+      late_expected  = (run_exit == RUN_LATE) && (side_of(run_entry_next) == RUN_EARLY);
+      early_expected = (run_exit == RUN_EARLY) && (side_of(run_entry_next) == RUN_LATE);
     end
   end
 
