@@ -491,10 +491,12 @@ specification (Input trim).
 Review of the entry dead band revision
 --------------------------------------
 
-The proposal gave both run sides a dead band of ``CDR_ENTRY_THR`` = 14 per detector term
-(2,226 at 160 lanes), so that the closing of a level step at the eye centre stops counting as
-a slip. After the review the dead band applies to the entry side only, and the exit side keeps
-its sign. The LR walk of the -2 dB step that the trace showed is not prevented by either.
+The proposal gave both run sides a dead band of 14 per detector term (2,226 at 160 lanes), so
+that the closing of a level step at the eye centre stops counting as a slip. After the review
+the dead band was built on the entry side only. The runs then showed ED-7 and ED-8, so the
+revision was withdrawn and the tree keeps the sign rule. The fixes below are those of the
+withdrawn revision. The LR walk of the -2 dB step that the trace showed is not prevented by
+any of them.
 
 .. csv-table::
    :header: "id", "severity", "failing case", "fix", "covered by"
@@ -502,8 +504,8 @@ its sign. The LR walk of the -2 dB step that the trace showed is not prevented b
 
    "ED-1", "high", "After a -2 dB LR step the detector bias walks the phase one UI inside the
    closed run, the exit side comes from blocks at the eye centre and the entry side is
-   decisive. The sign rule counts such a walk when the exit happens to read the other way; a
-   dead band on the exit as well would count none (0 of 6 data slips of the unit-bench level
+   decisive. The sign rule counts such a walk when the exit happens to read the other way, and
+   a dead band on the exit as well would count none (0 of 6 data slips of the unit-bench level
    study, against 3 of 6).", "The dead band applies to the entry side only. The walk is
    counted as often as before (3 of 6), and the walk itself stays a known issue.",
    "``cdr_lr160_level_step``, ``lr160_agc_step_down`` (both known failures)"
@@ -526,10 +528,20 @@ its sign. The LR walk of the -2 dB step that the trace showed is not prevented b
    "ED-5", "medium", "The margins hold only where they were measured, and no acquisition time
    with ``T`` was given. Under 0.1 UI of jitter at 4.25 MHz far more centre sums lie beyond
    ``T``.", "With the dead band on the entry alone the weakest real slip measured is 3,051
-   (1.37 ``T``), the tracking push. Acquisition times are those of the ``cdr`` group. The
+   (1.37 ``T``), the tracking push. At 160 lanes the worst acquisition stays at 5,103 cycles
+   (±300 ppm, 22 to 29 slips a run) and is 4,113 and 5,137 at ±200 ppm with jitter. The
    4.25 MHz case was not measured, and no test applies such jitter.", "``cdr_*_acquire_*``,
    ``cdr_*160_acquire_*_sj``, ``*160_seq_channel_*``"
    "ED-6", "low", "The proposed text dropped the only false-slip rate and gave none in its
    place.", "The specification gives the share of closings at the centre judged as slips,
    about 0.2 percent in LR and 0.6 percent in SR.", "figures of the unit-bench study, no
    test"
+   "ED-7", "high", "On the 24 dB LR channel at -200 ppm from code 0 (AGC bring-up) real slips
+   enter the eye where the detector is weak. A replay of the classifier on that run counts 11
+   slips with the entry dead band and 90 with the sign rule, and with the dead band the loop
+   did not lock within 8,192 cycles.", "Revision
+   withdrawn. A dead band limited to the tracking gear was not tried.",
+   "``cdr_lr160_agc_bringup_24db_m200``"
+   "ED-8", "high", "At 32 lanes in SR the late push of one UI in the tracking gear entered with
+   429 against ``T`` = 434, so the real slip was missed and lock held.", "Revision
+   withdrawn.", "``cdr_sr32_slip``"

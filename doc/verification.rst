@@ -156,7 +156,7 @@ Targets
      - gain settled within 1,024 cycles; errors at most 1.25 times the steady state
      - ``lr160_agc_step_up``, ``lr160_agc_step_down``, ``sr160_agc_step_up``,
        ``sr160_agc_step_down``
-     - ``a_slip_classified`` (``stg_cdr_chk``, the run classifier with the side dead band)
+     - ``a_slip_classified`` (``stg_cdr_chk``, the checker's own run classifier)
 
 The level step tests bring the link up by the sequencer from the nominal preset at +200 ppm
 with 0.1 UI of sinusoidal jitter, with the configuration of the bring-up tests (AGC on with the
