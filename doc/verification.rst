@@ -155,7 +155,9 @@ Targets
        slip, and the error rate returns to the steady state
      - gain settled within 1,024 cycles; errors at most 1.25 times the steady state
      - ``lr160_agc_step_up``, ``lr160_agc_step_down``, ``sr160_agc_step_up``,
-       ``sr160_agc_step_down``
+       ``sr160_agc_step_down``; in the clock-recovery testbench ``cdr_lr160_level_step`` and
+       ``cdr_sr160_level_step`` (+2 and -2 dB with the AGC, no slip counted, lock on every
+       cycle, no sink slip)
      - ``a_slip_classified`` (``stg_cdr_chk``, the checker's own run classifier)
 
 The level step tests bring the link up by the sequencer from the nominal preset at +200 ppm
