@@ -18,13 +18,17 @@ gate-replay-lr: $(GATE_DIR)/replay_lr.pass
 
 # NETLISTS
 # The netlists are those of make synth, with the two core wires that the top-level testbench
-# observes kept by name. The timing step of the run may fail on its own, and only the
-# netlist is needed here.
+# observes kept by name. Only the netlist is needed here, so the timing step is left out and
+# the summary of the run, which then fails on the missing timing, is not judged.
 GATE_OBSERVE := u_core.flip u_core.in_tag
+GATE_SYNTH_FILES = $(shell cat rtl/stg_pam4rx_$(1).f) $(wildcard syn/*.sh syn/*.tcl syn/*.mk syn/*.sv \
+	syn/*.txt syn/units/*.sv) dv/formal/stg_slicer_flat.sv dv/formal/stg_decode_flat.sv
 
 define gate_synth
-$(call gate_netlist,$(1)):
-	-BUILD=$(GATE_DIR) LANES=$(GATE_LANES) VARIANTS=$(1) SYN_OBSERVE="$(GATE_OBSERVE)" syn/synth.sh
+$(call gate_netlist,$(1)): $(call GATE_SYNTH_FILES,$(1))
+	rm -f $$@
+	-BUILD=$(GATE_DIR) LANES=$(GATE_LANES) VARIANTS=$(1) SYN_OBSERVE="$(GATE_OBSERVE)" \
+		SYNTH_STEPS="elab synth" syn/synth.sh
 	test -f $$@
 endef
 $(foreach v,sr lr,$(eval $(call gate_synth,$(v))))
