@@ -95,7 +95,9 @@ $(GATE_DIR)/prbs31_sr.pass: $(GATE_BENCH)/Vstg_top_tb
 # expected outputs and the APB outputs. The replay drives the netlist with those inputs and
 # compares every bit on every cycle.
 GATE_REPLAY_TEST := lr_prbs31_mlse
-GATE_REPLAY_CYCLES ?= 4000
+# The MLSE is on from cycle 271 of the recording, so 1,400 cycles hold about 1,130 checked
+# blocks with it on, where the replay asks for 1,000.
+GATE_REPLAY_CYCLES ?= 1400
 GATE_REPLAY := $(GATE_DIR)/replay_lr
 
 $(GATE_REPLAY).exp: $(BUILD)/top_lr$(GATE_LANES)/Vstg_top_tb dv/gate/gate.mk
@@ -109,15 +111,30 @@ $(GATE_REPLAY).exp: $(BUILD)/top_lr$(GATE_LANES)/Vstg_top_tb dv/gate/gate.mk
 	grep -q "TEST $(GATE_REPLAY_TEST) PASSED" $(GATE_REPLAY)_rtl.log
 	test "$$(wc -l < $@)" -eq $(GATE_REPLAY_CYCLES)
 
-$(GATE_REPLAY).vvp: dv/gate/stg_gate_replay_tb.v dv/gate/fakeregfile_128x64.v $(call gate_netlist,lr)
+# The replay simulates the netlist as Yosys re-expresses it from the Liberty functions of its
+# cells (dv/gate/flatten.tcl), with the kept units still modules and the RAM macro left to its
+# behavioural model. With the platform's cell models the run is well under one cycle per
+# second, and without their timing checks the compile still needs over 7.4 GB.
+GATE_FLAT_LR := $(GATE_DIR)/stg_pam4rx_lr_flat.v
+
+$(GATE_FLAT_LR): $(call gate_netlist,lr) dv/gate/flatten.tcl
 	@mkdir -p $(@D)
-	$(IVERILOG) -g2012 -o $@ -s stg_gate_replay_tb $(wildcard $(GATE_CELL_DIR)/*RVT*.v) \
-		$(GATE_CELL_DIR)/empty.v $^ > $(GATE_REPLAY).compile.log 2>&1 \
-		|| (grep -v "sorry: ifnone" $(GATE_REPLAY).compile.log; false)
+	GATE_TOP=stg_pam4rx_lr GATE_NETLIST=$< GATE_OUT=$@ GATE_LIBS="$(GATE_LIBS)" \
+		GATE_MACRO_LIB=$(GATE_LIB_DIR)/fakeregfile_128x64.lib GATE_OBSERVE="$(GATE_OBSERVE)" \
+		/usr/bin/time -f "elapsed_s %e peak_kb %M" -o $(GATE_DIR)/flatten_lr.time \
+		$(YOSYS) -q -l $(GATE_DIR)/flatten_lr.log -c dv/gate/flatten.tcl || (rm -f $@; false)
+
+$(GATE_REPLAY).vvp: dv/gate/stg_gate_replay_tb.v dv/gate/fakeregfile_128x64.v $(GATE_FLAT_LR)
+	@mkdir -p $(@D)
+	/usr/bin/time -f "elapsed_s %e peak_kb %M" -o $(GATE_REPLAY).compile.time \
+		$(IVERILOG) -g2012 -gno-specify -o $@ -s stg_gate_replay_tb $^ > $(GATE_REPLAY).compile.log 2>&1 \
+		|| (cat $(GATE_REPLAY).compile.log; false)
 
 $(GATE_REPLAY).pass: $(GATE_REPLAY).vvp $(GATE_REPLAY).exp
+	rm -f $@
 	/usr/bin/time -f "elapsed_s %e peak_kb %M" -o $(GATE_REPLAY).time \
 		$(VVP) -n $< +replay=$(GATE_REPLAY) > $(GATE_REPLAY).log 2>&1
-	@grep -v "sorry: ifnone" $(GATE_REPLAY).log | tail -3
+	@tail -3 $(GATE_REPLAY).log
+	@cat $(GATE_REPLAY).time
 	grep -q "^PASS" $(GATE_REPLAY).log
 	@touch $@
