@@ -14,7 +14,7 @@ hierarchy -check -top $top
 
 # FLATTEN THE CELLS
 # The cells are flattened into the modules of the netlist, and the units that synthesis kept
-# as modules stay modules, because a fully flat netlist takes about 8 GB here. The port
+# as modules stay modules, because a full flatten passed 7.9 GB on this netlist. The port
 # wires left behind are merged and their names dropped, which leaves one net per driver. The
 # wires the testbench observes are kept by name.
 flatten -noscopeinfo
