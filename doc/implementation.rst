@@ -115,14 +115,56 @@ keeps the two core wires that the top-level testbench observes (``u_core.flip`` 
 model in ``dv/gate``.
 
 * Icarus runs the whole netlist of each variant with the platform's cell models, whose
-  flops power up unknown, and checks the control outputs after reset. The LR run takes
-  about 2.6 minutes and 7.5 GB.
+  flops power up unknown, and checks the control outputs after reset. The LR run passed on
+  this tree in 4.1 minutes on a loaded machine, at 7.5 GB.
 * Verilator has no UDPs, so for PRBS31 the cells are modelled from the functions of their
   Liberty views, and the SR top-level testbench runs ``sr_prbs31`` on the netlist with its
   reference model. The bench takes about 9 minutes and 4.3 GB to Verilate and 28 minutes to
   compile on two jobs. No LR bench is built on the netlist.
 * ``make gate-replay-lr`` replays an LR run on the netlist in Icarus. The RTL bench runs
-  ``lr_prbs31_mlse`` with the reference model agreeing on every cycle and records every
-  input change and, per cycle, the model's outputs. The replay drives the netlist with
-  those inputs and compares every output bit. It runs at well under one cycle per second on
-  a loaded machine.
+  ``lr_prbs31_mlse`` with the reference model agreeing on every cycle and records its first
+  1,400 cycles: every input change and, per cycle, the model's outputs. The MLSE is on from
+  cycle 271, so the recording holds about 1,130 checked blocks with it on, and the replay
+  requires at least 1,000. The replay drives the netlist with those inputs and compares
+  every output bit on every cycle.
+
+The replay does not use the platform's cell models. ``dv/gate/flatten.tcl`` reads the
+synthesized netlist with every cell built from the function and flop groups of its Liberty
+view, flattens the cells into the units that synthesis kept, merges the port wires and writes
+the result back (``build/gate/stg_pam4rx_lr_flat.v``). Nothing else is optimized, and the
+script fails if any cell is left unexpanded. The replay is then compiled with
+``-gno-specify``.
+
+We measured the alternatives on this netlist (2.37 million gates and flops once expanded):
+
+* With the platform's cell models and their timing checks the replay runs at well under one
+  cycle per second. Without the timing checks an FFE lane simulates as fast as the
+  re-expressed one, but the compile of the whole bench passed 7.4 GB.
+* A full flatten in Yosys passed 7.9 GB, and the kept units are therefore left as modules.
+* Verilator took 3.3 minutes on the loaded machine to build one FFE lane (46,000 gates) on
+  its own, into 14 MB of C++, so no Verilator replay was built.
+
+The steps of ``make gate-replay-lr`` were run once on this tree, on a machine loaded with
+about 20 runnable jobs on six cores. The synthesis of the table ran with the timing step. A
+second run through the rule without it took 20.6 minutes and wrote the same netlist apart
+from its source-path attributes.
+
+.. csv-table:: LR replay steps
+   :header: "step", "wall time", "peak memory"
+
+   "synthesis at 16 lanes (``syn/synth.sh``)", "23.4 min", "1.7 GB"
+   "RTL bench ``top_lr16``, alongside the synthesis", "5.4 min", "not measured"
+   "RTL run of ``lr_prbs31_mlse`` with the recording", "1.3 min", "not measured"
+   "re-expression (``dv/gate/flatten.tcl``)", "2.9 min", "3.5 GB"
+   "Icarus compile", "16.2 min", "5.6 GB"
+   "replay of 1,400 cycles", "not finished, 1,000 cycles in 63 min", "2.0 GB"
+
+The replay costs about 2 to 2.5 s of CPU time per cycle once the data is valid, and it did
+not finish. It had compared the first 1,000 cycles with no mismatch, about 730 of them with
+the MLSE on, when it was stopped near cycle 1,100 after 65 minutes.
+
+To show that the comparison can fail, two scratch copies were replayed for 120 cycles. With bit 0 of ``rx_data`` flipped in the recording at cycle
+100, the replay reported exactly that mismatch. With one OA211 cell of the decode path
+changed to an AO211 in the synthesized netlist, it reported 101 mismatches of ``rx_data``
+from cycle 2.
+
