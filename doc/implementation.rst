@@ -157,11 +157,12 @@ from its source-path attributes.
    "RTL run of ``lr_prbs31_mlse`` with the recording", "1.3 min", "not measured"
    "re-expression (``dv/gate/flatten.tcl``)", "2.9 min", "3.5 GB"
    "Icarus compile", "16.2 min", "5.6 GB"
-   "replay of 1,400 cycles", "not finished, 1,000 cycles in 63 min", "2.0 GB"
+   "replay of 1,400 cycles", "not finished, about 1,340 cycles in 73 min", "2.0 GB"
 
 The replay costs about 2 to 2.5 s of CPU time per cycle once the data is valid, and it did
 not finish. It had compared the first 1,000 cycles with no mismatch, about 730 of them with
-the MLSE on, when it was stopped near cycle 1,100 after 65 minutes.
+the MLSE on, and had printed no mismatch when it was stopped near cycle 1,340 after 73
+minutes.
 
 To show that the comparison can fail, two scratch copies were replayed for 120 cycles. With bit 0 of ``rx_data`` flipped in the recording at cycle
 100, the replay reported exactly that mismatch. With one OA211 cell of the decode path
