@@ -130,7 +130,7 @@ model in ``dv/gate``.
 * Verilator has no UDPs, so for PRBS31 the cells are modelled from the functions of their
   Liberty views, and the SR top-level testbench runs ``sr_prbs31`` on the netlist with its
   reference model. The bench takes about 9 minutes and 4.3 GB to Verilate and 28 minutes to
-  compile on two jobs. No LR bench is built on the netlist.
+  compile on two jobs. The LR netlist runs the replay below instead.
 * ``make gate-replay-lr`` replays an LR run on the netlist in Icarus. The RTL bench runs
   ``lr_prbs31_mlse`` with the reference model agreeing on every cycle and records its first
   1,400 cycles: every input change and, per cycle, the model's outputs. The MLSE is on from
@@ -154,28 +154,21 @@ We measured the alternatives on this netlist (2.37 million gates and flops once 
 * Verilator took 3.3 minutes on the loaded machine to build one FFE lane (46,000 gates) on
   its own, into 14 MB of C++, so no Verilator replay was built.
 
-The steps of ``make gate-replay-lr`` were run once on this tree, on a machine loaded with
-about 20 runnable jobs on six cores. The synthesis of the table ran with the timing step. A
-second run through the rule without it took 20.6 minutes and wrote the same netlist apart
-from its source-path attributes.
+``make gate-replay-lr`` passed on this tree from a clean clone, on four cores shared with
+two layout runs: 1,401 cycles replayed, 1,399 checked against the recorded model outputs,
+1,326 valid blocks of which 1,130 with the MLSE on, and no mismatch.
 
 .. csv-table:: LR replay steps
    :header: "step", "wall time", "peak memory"
 
-   "synthesis at 16 lanes (``syn/synth.sh``)", "23.4 min", "1.7 GB"
-   "RTL bench ``top_lr16``, alongside the synthesis", "5.4 min", "not measured"
-   "RTL run of ``lr_prbs31_mlse`` with the recording", "1.3 min", "not measured"
-   "re-expression (``dv/gate/flatten.tcl``)", "2.9 min", "3.5 GB"
-   "Icarus compile", "16.2 min", "5.6 GB"
-   "replay of 1,400 cycles", "not finished, about 1,340 cycles in 73 min", "2.0 GB"
+   "synthesis at 16 lanes (``syn/synth.sh``, no timing step)", "17 min", "1.7 GB"
+   "RTL bench ``top_lr16`` and the recorded run of ``lr_prbs31_mlse``, alongside the synthesis", "4 min", "not measured"
+   "re-expression (``dv/gate/flatten.tcl``)", "1.7 min", "3.5 GB"
+   "Icarus compile", "7.6 min", "5.6 GB"
+   "replay of 1,400 cycles", "36.6 min", "2.0 GB"
 
-The replay costs about 2 to 2.5 s of CPU time per cycle once the data is valid, and it did
-not finish. It had compared the first 1,000 cycles with no mismatch, about 730 of them with
-the MLSE on, and had printed no mismatch when it was stopped near cycle 1,340 after 73
-minutes.
-
-To show that the comparison can fail, two scratch copies were replayed for 120 cycles. With bit 0 of ``rx_data`` flipped in the recording at cycle
-100, the replay reported exactly that mismatch. With one OA211 cell of the decode path
+To show that the comparison can fail, two scratch copies were replayed for 120 cycles. With
+bit 0 of ``rx_data`` flipped in the recording at cycle 100, the replay reported exactly that mismatch. With one OA211 cell of the decode path
 changed to an AO211 in the synthesized netlist, it reported 101 mismatches of ``rx_data``
 from cycle 2.
 
