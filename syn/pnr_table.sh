@@ -11,13 +11,9 @@ table=$work/layout.rst
 printf "%-30s %8s %5s %10s %5s %9s %9s %9s %9s %5s %8s %8s %7s %7s\n" unit cells macro area_um2 util \
   setup_WC setup_BC hold_WC hold_BC drc routed unrouted min peak_GB >"$rows"
 {
-  echo ".. list-table::"
-  echo "   :header-rows: 1"
+  echo ".. csv-table:: Layout per unit (\`\`make pnr\`\`, tabulated by \`\`syn/pnr_table.sh\`\`)"
+  echo "   :header: \"unit\", \"cells\", \"area (µm²), utilization\", \"setup slack WC, BC (ps)\", \"hold slack WC, BC (ps)\", \"DRC, routed, unrouted nets\", \"wall time, peak memory\""
   echo
-  for heading in unit cells "area (µm²), utilization" "setup slack WC, BC (ps)" \
-    "hold slack WC, BC (ps)" "DRC, routed, unrouted nets" "wall time, peak memory"; do
-    printf "   %s %s\n" "$([ "$heading" = unit ] && echo "* -" || echo "  -")" "$heading"
-  done
 } >"$table"
 
 # One field of the report, or "missing" when its line is absent or does not parse
@@ -45,13 +41,7 @@ while read -r top variant label _; do
   done
   if [ -z "$unit_work" ]; then
     printf "%-30s not routed or not reported\n" "$name" >>"$rows"
-    {
-      echo "   * - $top ($variant, $label)"
-      echo "     - not routed"
-      for column in 1 2 3 4 5; do
-        echo "     -"
-      done
-    } >>"$table"
+    echo "   \"$top ($variant, $label)\", \"not routed\", \"\", \"\", \"\", \"\", \"\"" >>"$table"
     status=1
     continue
   fi
@@ -97,19 +87,9 @@ while read -r top variant label _; do
     echo "$name: $verdict" >>"$rows"
     status=1
   fi
-  {
-    echo "   * - $top ($variant, $label)"
-    echo "     - $cells$([ "$macros" != 0 ] && echo " and $macros macro")"
-    echo "     - $area, $util %"
-    echo "     - $setup_wc, $setup_bc"
-    echo "     - $hold_wc, $hold_bc"
-    echo "     - $drc, $routed, $unrouted"
-    if [ "$minutes" = missing ]; then
-      echo "     - missing"
-    else
-      echo "     - $minutes min, $gigabytes GB"
-    fi
-  } >>"$table"
+  time="$minutes min, $gigabytes GB"
+  [ "$minutes" = missing ] && time=missing
+  echo "   \"$top ($variant, $label)\", \"$cells$([ "$macros" != 0 ] && echo " and $macros macro")\", \"$area, $util %\", \"$setup_wc, $setup_bc\", \"$hold_wc, $hold_bc\", \"$drc, $routed, $unrouted\", \"$time\"" >>"$table"
 done < <(grep -v "^#" syn/pnr_units.txt)
 
 cat "$rows"
