@@ -102,6 +102,29 @@ set port_budgets {
   stg_trim_track_flat stage_gain* 0.9 {passes the gain of the lane group to trimmed}
   stg_trim_lanes trimmed* 0.4 {feeds the block statistics of the trim tracking}
   stg_trim_track_flat trimmed* 0.6 {comes from offset and gain through the trim of the lane group}
+  stg_regs_flat set0* 0.75 {launched by the set registers of the commit controller}
+  stg_regs_flat set1* 0.75 {launched by the set registers of the commit controller}
+  stg_regs_flat work_tag 0.75 {launched by the work tag register of the commit controller}
+  stg_core_glue set0* 0.25 {launched by the set registers of the register file}
+  stg_core_glue set1* 0.25 {launched by the set registers of the register file}
+  stg_core_glue work_tag 0.25 {launched by the work tag register of the register file}
+  stg_core_glue status* 0.25 {captured by the snapshot register of the register file behind its enable}
+  stg_regs_flat status* 0.75 {passes the work tag multiplexer of the core glue}
+  stg_mlse_metrics metric* 0.9 {launched by the stage 2 register, read by the trees and the delay line}
+  stg_mlse_tree metric* 0.1 {launched by the stage 2 register of the metric chunk}
+  stg_mlse_line metric* 0.1 {launched by the stage 2 register of the metric chunk}
+  stg_mlse_line forward_metric* 0.8 {feeds the forward recursion; the stage 2 reads pass the line as wires}
+  stg_mlse_line backward_metric* 0.8 {feeds the backward recursion; the stage 2 reads pass the line as wires}
+  stg_mlse_tree octet* 0.9 {launched by the stage 4 register, read by the forward and backward units}
+  stg_mlse_tree edge_vector* 0.9 {launched by the stage 4 register, read by the forward and backward units}
+  stg_mlse_forward metric* 0.2 {launched by a register of the metric chunk or the delay line, through the line's wires}
+  stg_mlse_forward core_octet* 0.1 {launched by the stage 4 register of a tree}
+  stg_mlse_forward warm_octet* 0.1 {launched by the stage 4 register of a tree}
+  stg_mlse_forward warm_vector* 0.1 {launched by the stage 4 register of a tree}
+  stg_mlse_backward metric* 0.2 {launched by a register of the metric chunk or the delay line, through the line's wires}
+  stg_mlse_backward core_octet* 0.1 {launched by the stage 4 register of a tree}
+  stg_mlse_backward ahead_octet* 0.1 {launched by the stage 4 register of a tree}
+  stg_mlse_backward ahead_vector* 0.1 {launched by the stage 4 register of a tree}
 }
 foreach {design pattern share reason} $port_budgets {
   if {[current_design] ne $design} {

@@ -26,6 +26,10 @@ grep -v "^#" syn/pnr_units.txt | grep -E "${UNITS:-.}" | while read -r top varia
     echo "routed before"
   else
     rm -rf "$work"/{results,logs,reports,objects}/asap7/"$name" "$work/$name".*
+    # The tree laid out, marked modified when its RTL or layout scripts differ from the commit
+    tree=$(git rev-parse --short HEAD)
+    [ -n "$(git status --porcelain -- rtl syn dv/formal)" ] && tree="$tree modified"
+    echo "$tree" >"$work/$name.tree"
 
     # The flow's slang frontend keeps the hierarchy and then fails on some interface ports
     # (the set view of the trim and decode units), so every unit is elaborated flat first,

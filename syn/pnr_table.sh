@@ -12,7 +12,7 @@ printf "%-30s %8s %5s %10s %5s %9s %9s %9s %9s %5s %8s %8s %7s %7s\n" unit cells
   setup_WC setup_BC hold_WC hold_BC drc routed unrouted min peak_GB >"$rows"
 {
   echo ".. csv-table:: Layout per unit (\`\`make pnr\`\`, tabulated by \`\`syn/pnr_table.sh\`\`)"
-  echo "   :header: \"unit\", \"cells\", \"area (µm²), utilization\", \"setup slack WC, BC (ps)\", \"hold slack WC, BC (ps)\", \"DRC, routed, unrouted nets\", \"wall time, peak memory\""
+  echo "   :header: \"unit\", \"cells\", \"area (µm²), utilization\", \"setup slack WC, BC (ps)\", \"hold slack WC, BC (ps)\", \"DRC, routed, unrouted nets\", \"wall time, peak memory\", \"tree\""
   echo
 } >"$table"
 
@@ -41,7 +41,7 @@ while read -r top variant label _; do
   done
   if [ -z "$unit_work" ]; then
     printf "%-30s not routed or not reported\n" "$name" >>"$rows"
-    echo "   \"$top ($variant, $label)\", \"not routed\", \"\", \"\", \"\", \"\", \"\"" >>"$table"
+    echo "   \"$top ($variant, $label)\", \"not routed\", \"\", \"\", \"\", \"\", \"\", \"\"" >>"$table"
     status=1
     continue
   fi
@@ -87,9 +87,10 @@ while read -r top variant label _; do
     echo "$name: $verdict" >>"$rows"
     status=1
   fi
+  tree=$(cat "$unit_work/$name.tree" 2>/dev/null || echo missing)
   time="$minutes min, $gigabytes GB"
   [ "$minutes" = missing ] && time=missing
-  echo "   \"$top ($variant, $label)\", \"$cells$([ "$macros" != 0 ] && echo " and $macros macro")\", \"$area, $util %\", \"$setup_wc, $setup_bc\", \"$hold_wc, $hold_bc\", \"$drc, $routed, $unrouted\", \"$time\"" >>"$table"
+  echo "   \"$top ($variant, $label)\", \"$cells$([ "$macros" != 0 ] && echo " and $macros macro")\", \"$area, $util %\", \"$setup_wc, $setup_bc\", \"$hold_wc, $hold_bc\", \"$drc, $routed, $unrouted\", \"$time\", \"$tree\"" >>"$table"
 done < <(grep -v "^#" syn/pnr_units.txt)
 
 cat "$rows"
