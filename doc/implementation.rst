@@ -91,8 +91,9 @@ folders.
   side half the DSP period. The variant tops and the APB ports keep 10 percent. A port whose
   far end is a register can take an uneven split from the SDC's port budget table, keyed by
   design and port, whose two ends add up to one period. The table holds ``sw_abort``, the
-  register file's ``rst_dsp_n``, and the ``offset``, ``gain`` and ``trimmed`` ports between
-  the trim lane group and the trim tracking, each with its reason.
+  register file's ``rst_dsp_n``, its set and status ports with the core glue, the ports
+  between the trim lane group and the trim tracking, and the ports between the MLSE metric
+  chunk, trees, delay line and recursions, each with its reason.
 * The port delays of a unit are taken from the clock at one of its own flops
   (``-reference_pin``), because once the trees are balanced at the top the neighbour's
   flops see the clock after the same latency. Measured on the loop filter, that latency is
