@@ -110,6 +110,8 @@ set port_budgets {
   stg_core_glue work_tag 0.25 {launched by the work tag register of the register file}
   stg_core_glue status* 0.25 {captured by the snapshot register of the register file behind its enable}
   stg_regs_flat status* 0.75 {passes the work tag multiplexer of the core glue}
+  stg_core_glue event_pulse* 0.25 {captured by the sticky register of an event source of the register file}
+  stg_regs_flat event_pulse* 0.75 {passes the edge logic of the core glue}
   stg_mlse_metrics metric* 0.9 {launched by the stage 2 register, read by the trees and the delay line}
   stg_mlse_tree metric* 0.1 {launched by the stage 2 register of the metric chunk}
   stg_mlse_line metric* 0.1 {launched by the stage 2 register of the metric chunk}
