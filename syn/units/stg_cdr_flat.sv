@@ -4,22 +4,24 @@ module stg_cdr_flat
 #(
     parameter int unsigned LANES = 160
 ) (
-    input  logic                     clk_dsp,
-    input  logic                     rst_dsp_n,
-    input  logic                     dec_valid,
-    input  logic                     dec_tag,
-    input  sym_t        [ LANES-1:0] dec_sym,
-    input  err_t        [ LANES-1:0] dec_err,
-    input  logic        [ LANES-1:0] dec_flag,
-    input  set_t                     set0,
-    input  set_t                     set1,
-    input  logic                     work_tag,
-    input  logic                     cdr_hold,
-    output logic        [  PI_W-1:0] pi_code,
-    output logic                     lock,
-    output logic signed [FREQ_W-1:0] freq,
-    output logic                     slip_late,
-    output logic                     slip_early
+    input  logic                          clk_dsp,
+    input  logic                          rst_dsp_n,
+    input  logic                          dec_valid,
+    input  logic                          dec_tag,
+    input  sym_t        [      LANES-1:0] dec_sym,
+    input  err_t        [      LANES-1:0] dec_err,
+    input  logic        [      LANES-1:0] dec_flag,
+    input  set_t                          set0,
+    input  set_t                          set1,
+    input  logic                          work_tag,
+    input  logic                          cdr_hold,
+    output logic        [       PI_W-1:0] pi_code,
+    output logic                          lock,
+    output logic signed [     FREQ_W-1:0] freq,
+    output logic                          slip_late,
+    output logic                          slip_early,
+    output logic                          eye_valid,
+    output logic        [EYE_COUNT_W-1:0] eye_closed
 );
   stg_dec_if #(.LANES(LANES)) in_dec ();
   stg_set_if sets ();
@@ -45,7 +47,9 @@ module stg_cdr_flat
       .lock      (lock),
       .freq      (freq),
       .slip_late (slip_late),
-      .slip_early(slip_early)
+      .slip_early(slip_early),
+      .eye_valid (eye_valid),
+      .eye_closed(eye_closed)
   );
 
 endmodule
