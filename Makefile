@@ -31,7 +31,7 @@ all: lint elab test
 
 # LINT
 LINT_CHECKS := wall wall16 sva slang slang_sva
-lint: $(foreach v,$(VARIANTS),$(foreach c,$(LINT_CHECKS),$(BUILD)/lint/$(v)_$(c).ok))
+lint: $(foreach v,$(VARIANTS),$(foreach c,$(LINT_CHECKS),$(BUILD)/lint/$(v)_$(c).ok)) $(BUILD)/lint/views.ok
 
 LINT_RTL = rtl/lint.vlt -f rtl/stg_pam4rx_$*.f --top-module stg_pam4rx_$*
 
@@ -60,6 +60,21 @@ $(BUILD)/lint/%_slang.ok: $(RTL_FILES)
 $(BUILD)/lint/%_slang_sva.ok: $(RTL_FILES)
 	@mkdir -p $(@D)
 	$(SLANG) -q --top stg_pam4rx_$* -f rtl/stg_pam4rx_$*.f -f rtl/sva_$*.f
+	@touch $@
+
+# Every flat-port view that synthesis or layout reads must connect every port of its unit,
+# or the unconnected logic is folded away or left untimed there
+VIEW_FILES := $(wildcard syn/units/*.sv) dv/formal/stg_slicer_flat.sv dv/formal/stg_decode_flat.sv
+$(BUILD)/lint/views.ok: $(RTL_FILES) $(VIEW_FILES) syn/units.txt syn/pnr_units.txt
+	@mkdir -p $(@D)
+	@cat syn/units.txt syn/pnr_units.txt | grep -v '^#' | sort -u | while read -r top variant label params; do \
+	  view=$$(ls $(VIEW_FILES) | grep "/$$top.sv$$") || continue; \
+	  set -- $$params; overrides=""; \
+	  while [ $$# -ge 2 ]; do overrides="$$overrides -G $$1=$$2"; shift 2; done; \
+	  echo "view $$top $$variant $$label"; \
+	  $(SLANG) -q --top $$top -f rtl/stg_pam4rx_$$variant.f $$view $$overrides \
+	    -Werror=unconnected-port || exit 1; \
+	done
 	@touch $@
 
 # ELABORATION
