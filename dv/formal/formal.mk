@@ -1,8 +1,9 @@
 # FORMAL PROOFS
 # Each entry is a proof file and its task, if it has several. Every proof runs in its own
-# folder under $(BUILD)/formal. The target fails on any status but PASS, except a FAIL or an
-# undecided TIMEOUT of a proof that dv/known_failures.list names as formal_<name>. Such a task
-# is reported as a known failure and never counts as proved.
+# folder under $(BUILD)/formal. The target fails on any status but PASS, except the one status
+# that the line formal_<name> of dv/known_failures.list gives as its second word (TIMEOUT for
+# an undecided proof). Such a task is reported as a known failure and never counts as proved,
+# and any other status of it fails the target, so a counterexample of a listed time-out fails.
 # The ffe, slicer and mlse tasks are k-induction proofs. The mlse_data induction checks the
 # step of 14 frames only (see the test plan, Formal). The regs_cdc_answers_bmc task is a
 # bounded run to depth 40, not a proof. It failed at step 36 on the single raise of the flags.
@@ -27,7 +28,8 @@ formal: $(foreach proof,$(FORMAL_PROOFS),$(BUILD)/formal/$(call formal_name,$(pr
 	@failed=0; for name in $(foreach proof,$(FORMAL_PROOFS),$(call formal_name,$(proof))); do \
 	  read -r status seconds < $(BUILD)/formal/$$name.status; \
 	  if [ "$$status" = PASS ]; then verdict=pass; \
-	  elif { [ "$$status" = FAIL ] || [ "$$status" = TIMEOUT ]; } && grep -q "^formal_$$name[[:space:]]" dv/known_failures.list; then \
+	  elif [ "$$status" != PASS ] && awk -v name="formal_$$name" -v status="$$status" \
+	      '$$1 == name && $$2 == status {found = 1} END {exit !found}' dv/known_failures.list; then \
 	    verdict="known failure, not proved"; \
 	  else verdict=FAILED; failed=1; fi; \
 	  printf '%-20s %-8s %5s s  %s\n' $$name $$status $$seconds "$$verdict"; \
