@@ -1,6 +1,7 @@
-# DSP clock 332.03 MHz and APB clock 200 MHz; ASAP7 time unit is the picosecond
+# DSP clock 332.03 MHz; ASAP7 time unit is the picosecond
 set clk_period 3012
-set pclk_period 5000
+# The product runs pclk at 200 MHz, but it may run as fast as clk_dsp, so it is timed there
+set pclk_period $clk_period
 
 # CLOCKS
 set clock_port [get_ports -quiet clk_dsp]
