@@ -92,7 +92,7 @@ Both tops have the same ports except ``rx_reliability``, which only the LR top h
      - out
      - 32
      - pclk
-     - read data, 0 outside a read access
+     - read data in the access phase of a read, 0 otherwise
    * - ``pready``
      - out
      - 1
@@ -138,7 +138,8 @@ Both tops have the same ports except ``rx_reliability``, which only the LR top h
      - out
      - 4
      - clk_dsp
-     - 8; the ``ctle_code`` field of the working set
+     - 8; the ``ctle_code`` field of the working set, registered, so it changes on the
+       edge after a flip
    * - ``rx_data``
      - out
      - 2 x LANES
@@ -1202,10 +1203,10 @@ cycle per slip, so from 300 ppm at 160 lanes (6.144 codes per cycle) about 25 sl
 A slip is classified when block n is taken in, four blocks taken in after the block it
 was found on. It is counted, drives the aid and appears on the ``slip_late`` or
 ``slip_early`` output one cycle after block n is at the loop filter input, unless it is
-masked. Slips are masked while an escape ramp is on and for ``CDR_ESCAPE_DELAY`` = 32
-cycles after it ends; a masked slip has no effect. Slips are counted in both gears and in
-manual mode; the aid acts only when ``faid_en`` of block n's set is 1 (acquisition gear)
-and not in manual mode.
+masked. A slip is masked when, on the cycle block n is at the loop filter input, a ramp is
+on or ended fewer than ``CDR_ESCAPE_DELAY`` = 32 cycles before. A masked slip has no
+effect. Slips are counted in both gears and in manual mode; the aid acts only when
+``faid_en`` of block n's set is 1 (acquisition gear) and not in manual mode.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -1605,9 +1606,10 @@ A software commit runs as follows.
    max(4, epoch_log2)`` of the working set (default 8, 256 cycles).
 6. The DSP side then drains for ``DRAIN_CYCLES`` = 32 cycles, longer than the deepest
    pipeline, after which the old set is free. It raises the acknowledge with result DONE.
-   When the configuration side sees it, the committed bank becomes the active bank (if the
-   mask held a bank group), the locks are released, the result is recorded, the COMMIT
-   event is raised and the request falls.
+   The acknowledge rises on edge F + 32, where F is the flip edge. A sequencer commit is
+   done on edge F + 33. When the configuration side sees the acknowledge, the committed
+   bank becomes the active bank (if the mask held a bank group), the locks are released,
+   the result is recorded, the COMMIT event is raised and the request falls.
 
 A commit ends as ABORTED when the sequencer aborts it before the flip, or when the DSP
 side is reset while the request is high. In the second case the request stays high and the
@@ -1697,7 +1699,8 @@ Commands and snapshot
 
 Writing a 1 to a CMD bit starts a four-phase handshake for that command; the write returns
 PSLVERR and starts nothing if any selected command is busy or the block is not ready. A
-command that was in flight across a DSP reset is answered as not served and sets its bit in
+command acts on one DSP edge, free within the latency bound of its handshake. A command
+that was in flight across a DSP reset is answered as not served and sets its bit in
 CMD_STATUS[20:16].
 SNAPSHOT captures the whole status of the DSP side on one edge and returns it with the
 acknowledge; the configuration side copies it into the snapshot registers, which then
@@ -1742,7 +1745,8 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - 0x0
      - [0] busy, [2:1] result of the last commit (0 none, 1 done, 2 aborted),
        [3] active_valid, [4] active bank, [5] ready, [6] bank 0 locked,
-       [7] bank 1 locked, [8] shadow locked, [13:9] mask of the last commit
+       [7] bank 1 locked, [8] shadow locked, [13:9] mask of the last COMMIT accepted,
+       recorded at its write (the MLSE bit reads 0 in SR)
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -1939,7 +1943,8 @@ register. Reads of the banks and the shadow never return PSLVERR. ``irq`` follow
      - [0] adapt_freeze, [11:8] mu_ffe, [15:12] mu_level, [19:16] mu_fb, [27:24] leak
      - 1, 8, 6, 8, 0
    * - 23
-     - [23:0] hold_tap, [24] hold_fb, [25] hold_level
+     - [23:0] hold_tap, [24] hold_fb, [25] hold_level. In SR, hold_tap[23:8] are stored
+       and read back and have no effect.
      - main and first precursor taps held
    * - 24
      - [7:0] bound_tap, [14:8] bound_fb, [22:16] level_min, [30:24] level_max
@@ -2017,11 +2022,13 @@ and 1 (and from the block's ADC slice in mode 1):
      - ``(y_1 + 128) >> 3``
      - ``((adc_slice + 1) mod 32) >> 1``, the slice pair of lane 1
 
-The histogram is idle after reset and counts nothing.
+The histogram is idle after reset and counts nothing. The RAM is not reset. A bin reads an
+undefined value until a HIST_RUN has cleared it, and a DSP reset leaves its contents.
 
 * HIST_RUN clears every bin, one per cycle for 512 cycles, and then counts. A HIST_RUN
-  during a clear restarts the clear from bin 0. No sample is taken while a clear is in
-  progress.
+  that acts on edge R clears bin k on edge R + 1 + k and counts the FFE blocks from the
+  cycle that ends with edge R + 513. A HIST_RUN during a clear restarts the clear from
+  bin 0. No sample is taken while a clear is in progress.
 * HIST_STOP ends counting. During a clear it lets the clear finish, and counting does not
   start. Samples already taken are still added. When both commands arrive on one cycle,
   HIST_RUN wins.
@@ -2195,6 +2202,11 @@ path. It never writes a set directly.
      - yes
      - WAIT_SIGNAL on START
 
+When exits meet on one edge, loss of signal wins, then loss of lock, then lock or a commit
+done, then the timer, in every state including TRACK. A START on the edge that enters FAIL
+is ignored. BRINGUP_DONE is raised whenever TRACK's commit is done, also when the state is
+left on that edge.
+
 IDLE leaves the loops to software: the AGC runs when ``agc_en`` is 1 and the adaptation
 engine when ``adapt_freeze`` is 0. FAIL leaves the AGC to software in the same way but
 stops adaptation whatever ``adapt_freeze``. FAIL is also reached on a dead line (no signal
@@ -2216,11 +2228,16 @@ is the sequencer's progress property.
 Sequencer commits
 ~~~~~~~~~~~~~~~~~
 
-Three states commit on entry, each with one request on the sequencer port:
+Four states commit, each with at most one request on the sequencer port:
 
 * ACQUIRE and REACQUIRE: GEAR with ``gear_acq`` of CTRL;
 * MLSE: MLSE with enable 1;
 * TRACK: GEAR with ``gear_trk`` of CTRL.
+
+The request rises on the edge that ends the state's first cycle, or behind an earlier
+request on the second edge after that request falls, unless the state is left on that
+edge. A state left before its request rises (a timer of 0, or a loss of signal or of lock
+on its first cycle) makes no commit.
 
 ACQUIRE and REACQUIRE look for lock only after their commit is done, and their timer
 includes the commit. MLSE, like them, moves on from the edge after the one at which its
@@ -2264,9 +2281,11 @@ Events and status
 BRINGUP_DONE is raised when TRACK's commit is done, after a bring-up or a
 re-acquisition, and BRINGUP_FAIL on every entry into FAIL. ``SNAP_SET[23:20]`` holds the
 state code. ``SNAP_BRINGUP`` holds the length of the last bring-up that started in
-WAIT_SIGNAL: the number of edges from the one that leaves WAIT_SIGNAL on signal detect to
-the one at which TRACK's commit is done, saturating at 2^20 - 1 (0 until the first one).
-A re-acquisition through REACQUIRE leaves it unchanged.
+WAIT_SIGNAL, the number of edges after the one that leaves WAIT_SIGNAL on signal detect, up
+to and including the one at which TRACK's commit is done. It saturates at 2^20 - 1 and
+reads 0 until the first bring-up. A bring-up from WAIT_SIGNAL is counted whichever
+acquisition state follows it. A re-acquisition after a loss of lock in TRACK, which does
+not pass WAIT_SIGNAL, leaves it unchanged.
 
 With the defaults, bring-up from signal detect to TRACK takes at most ``t_agc`` +
 ``t_acq`` + ``t_ffe`` + two commits of one epoch plus the drain each, that is
