@@ -10,7 +10,9 @@ Synthesis and timing
 ``make timing`` synthesizes single units and times them at the slow (SS) and fast (FF)
 corners. ``make synth`` synthesizes a whole variant (``SYNTH_LANES``, 160 by default,
 ``VARIANTS="lr sr"``) with every repeated unit mapped once as a module, and times the
-linked netlist at both corners with ``clk_dsp`` at 332.03 MHz and ``pclk`` at 200 MHz.
+linked netlist at both corners with ``clk_dsp`` at 332.03 MHz. ``pclk`` is timed at the
+same period, the fastest that the specification supports, although the product runs it at
+200 MHz.
 Both use ideal clocks and no wires, so their slack is not a layout result.
 
 * LR timing at 160 lanes needs about 13.4 GB. ``make synth`` runs each step under a 16 GB
@@ -78,7 +80,7 @@ folders.
 
 * Each unit is elaborated flat by ``syn/synth_elab.tcl``, the script of ``make synth``. A
   unit with interface ports is laid out through its flat-port view in ``syn/units`` or
-  ``dv/formal``.
+  ``dv/formal``. ``make lint`` fails if a view leaves a port of its unit unconnected.
 * The units are the modules that ``make synth`` keeps and the parts of its top level. The
   trim is split into one lane group (``stg_trim_lanes``) and its tables, statistics,
   tracking and AGC (``stg_trim_track``). The input register, the CTLE code and the status
