@@ -70,8 +70,11 @@ module stg_prbs_chk
       $past(mismatch_q)
   ));
 
+  // Both edges of the span must be out of reset, because a reset on either clears a stage
   a_counted_follows_checked :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) past_known && $past(
+      rst_dsp_n
+  ) && $past(
       rst_dsp_n, 2
   ) |-> counted == $past(
       checked, 2
