@@ -381,7 +381,8 @@ Corner cases
    * - each reset alone in mid-traffic, with an access in the first cycle after it
      - ``sr32_reset_apb_sr``, ``sr32_reset_dsp_sr``, ``lr32_reset_apb_lr``,
        ``lr32_reset_dsp_lr``, ``*32_mon_reset_*``, ``*160_seq_reset_*``,
-       ``lr32_seq_reset_lr``, ``ctl_*_apb_reset_*``, ``ctl_*_dsp_reset_*``
+       ``lr32_seq_reset_lr``, ``ctl_*_apb_reset_*``, ``ctl_*_dsp_reset_*``; a DSP reset of
+       exactly one edge with the PRBS checker in sync, ``mon32_prbs_reset_one``
      - ``c_reset_dsp_alone``, ``c_reset_dsp_first_block``, ``c_reset_dsp_first_access``,
        ``c_reset_apb_alone``, ``c_reset_apb_first_access``
 

@@ -103,6 +103,7 @@ module stg_monitor_tb;
   bit            run_now;
   bit            stop_now;
   bit            clear_now;
+  bit            reset_now;
   bit            read_now;
   int            read_bin_now;
   bit            slc_valid_pipe   [$ ];
@@ -217,6 +218,23 @@ module stg_monitor_tb;
     // The event of the block one cycle back shows before the next model step
     expect_prbs_event[cycle+1] = model_block_errors.exists(cycle - 1) &&
         model_block_errors[cycle-1] > 0;
+  endfunction
+
+  // A reset edge drops the block it samples and the two blocks in the pipeline
+  function automatic void model_prbs_reset();
+    model_sync = 0;
+    model_generator = '0;
+    model_previous = '0;
+    model_previous_valid = 0;
+    model_errors = 0;
+    model_bits = 0;
+    model_block_errors[cycle] = -1;
+    model_block_errors[cycle-1] = -1;
+
+    expect_sync[cycle+1] = 0;
+    expect_errors[cycle+1] = 0;
+    expect_bits[cycle+1] = 0;
+    expect_prbs_event[cycle+1] = 0;
   endfunction
 
   // HISTOGRAM MODEL
@@ -340,7 +358,11 @@ module stg_monitor_tb;
     bits_blk.valid <= bits_valid;
     bits_blk.tag   <= 1'b0;
     bits_blk.data  <= bits_block;
-    model_prbs_block(ctrl.prbs_en, bits_valid, bits_now, clear_now);
+    if (reset_now) model_prbs_reset();
+    else model_prbs_block(ctrl.prbs_en, bits_valid, bits_now, clear_now);
+
+    // A reset request holds rst_dsp_n low for exactly the next edge
+    rst_dsp_n <= !reset_now;
 
     // Commands and the readout request
     cmd_pulse <= '0;
@@ -352,6 +374,7 @@ module stg_monitor_tb;
     run_now   = 0;
     stop_now  = 0;
     clear_now = 0;
+    reset_now = 0;
     read_now  = 0;
   endtask
 
@@ -533,6 +556,64 @@ module stg_monitor_tb;
     if (lost_at < 0 || relocked_at < 0) fail("sync was not lost and regained after block 60");
     if (!prbs_sync) fail("checker out of sync at the end");
     $display("sync lost at block %0d, regained at block %0d", lost_at, relocked_at);
+  endtask
+
+  // One-edge resets of the PRBS checker in sync, with errors in its pipeline and next to a clear
+  task automatic test_prbs_reset_one();
+    /*verilator no_inline_task*/
+    int flips[$];
+    int reset_blocks[$] = '{100, 160, 220, 222, 280};
+    int last_reset;
+    int injected;
+    int resynced;
+    ctrl.prbs_poly = PRBS_POLY_31;
+    ctrl.prbs_en   = 1;
+    apply_ctrl();
+    model_poly = 2;
+    source_start(2, $urandom());
+    last_reset = -10;
+    injected   = 0;
+    resynced   = 0;
+    for (int block = 0; block < 400; block++) begin
+      flips.delete();
+      foreach (reset_blocks[n]) begin
+        if (reset_blocks[n] == block) reset_now = 1;
+      end
+
+      // The second of two close resets comes before sync is regained
+      if (reset_now) begin
+        if (block > last_reset + 4 && !prbs_sync)
+          fail($sformatf("checker out of sync before the reset at block %0d", block));
+        last_reset = block;
+      end
+
+      // Errors in both pipeline stages at the reset of block 160
+      if (block == 158 || block == 159) flips.push_back(block % BITS);
+      if (block == 279) clear_now = 1;
+      if (block > 300 && block % 9 == 4) begin
+        flips.push_back((block * 7) % BITS);
+        flips.push_back((block * 7 + 3) % BITS);
+        injected += 2;
+      end
+
+      next_prbs_block(flips);
+      step();
+      if (block == last_reset + 4) begin
+        if (prbs_sync) resynced++;
+        else fail($sformatf("no sync again after the reset at block %0d", last_reset));
+      end
+    end
+    set_idle();
+    repeat (6) step();
+    if (resynced != reset_blocks.size() - 1)
+      fail($sformatf("sync regained after %0d of the resets", resynced));
+    if (!prbs_sync) fail("checker out of sync at the end");
+    if (longint'(prbs_errors) != injected)
+      fail($sformatf("errors after the last reset %0d, injected %0d", prbs_errors, injected));
+
+    // The port shows only the top of the bit count, which one block more or less leaves alone
+    if (longint'(dut.u_prbs.bits_q) != model_bits)
+      fail($sformatf("bit count %0d, model %0d", dut.u_prbs.bits_q, model_bits));
   endtask
 
   task automatic test_hist_back_to_back();
@@ -826,6 +907,7 @@ module stg_monitor_tb;
     run_now = 0;
     stop_now = 0;
     clear_now = 0;
+    reset_now = 0;
     read_now = 0;
     read_bin_now = 0;
     set_idle();
@@ -857,6 +939,7 @@ module stg_monitor_tb;
       "prbs_loss": test_prbs_loss(2);
       "prbs7_loss": test_prbs_loss(0);
       "prbs15_loss": test_prbs_loss(1);
+      "prbs_reset_one": test_prbs_reset_one();
       "hist_back_to_back": test_hist_back_to_back();
       "hist_reads": test_hist_reads();
       "hist_saturate": test_hist_saturate();
