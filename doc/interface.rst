@@ -1684,13 +1684,19 @@ Interrupts
 ~~~~~~~~~~
 
 DSP events (LOS, LOL, bring-up done and fail, PRBS error, histogram full) are sticky in the
-DSP domain and cross as levels. The configuration side sets IRQ_STATUS bit when the
-synchronized level is high and no clear of that bit is in progress. A W1C of the bit
-clears it and starts a clear handshake for that event; the DSP side clears its sticky bit
-on the request and acknowledges. Until the handshake ends, the synchronized level is not
-looked at for that bit. Two events in a row can therefore never cancel, and an event raised
-while ``pclk`` is stopped is seen when it returns. The COMMIT event is raised on the
-configuration side when a commit ends, done or aborted.
+DSP domain and cross as levels. The configuration side sets the IRQ_STATUS bit when the
+synchronized level is high and no clear of that bit is in progress. A W1C of a set bit
+clears it and raises the clear request of that event on the write edge itself, so no
+further ``pclk`` edge is needed. The DSP side clears its sticky bit on the edge where it
+acknowledges the request. While both sides are ready this is the fifth ``clk_dsp`` edge
+after the write edge, or the sixth when the first synchronizer stage misses the request.
+An event raised before that edge is cleared with the one software has seen. An event raised
+on that edge or later stays sticky and sets the bit again once the handshake has ended,
+because the synchronized level is not looked at for that bit until then. Two events in a
+row can therefore never cancel, whatever ``pclk`` does after the write. A W1C while the
+block is not ready starts no handshake, so the bit is set again if the DSP side still holds
+the event. The COMMIT event is raised on the configuration side when a commit ends, done or
+aborted.
 
 Commands and snapshot
 ~~~~~~~~~~~~~~~~~~~~~

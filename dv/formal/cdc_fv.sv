@@ -194,6 +194,8 @@ module cdc_fv (
   reg fresh_q = 1'b0;  // a request raised and its answer not taken
   reg [2:0] dsp_edges_q = 3'd7;  // DSP edges since the last APB reset, saturating
   reg [1:0] credit_q = 2'd0;  // W1Cs that have not cleared the sticky bit yet, saturating
+  reg [2:0] clear_edges_q = 3'd7;  // DSP edges since the last W1C of a set bit, saturating
+  reg apb_reset_since_clear_q = 1'b1;
 
   wire edge_apb = clk_apb && !clk_apb_g && !init_q;
   wire edge_dsp = clk_dsp && !clk_dsp_g && !init_q;
@@ -241,6 +243,11 @@ module cdc_fv (
     else if (edge_dsp && dsp_edges_q != 3'd7) dsp_edges_q <= dsp_edges_q + 3'd1;
 
 
+    if (cleared) clear_edges_q <= 3'd0;
+    else if (edge_dsp && clear_edges_q != 3'd7) clear_edges_q <= clear_edges_q + 3'd1;
+    if (cleared) apb_reset_since_clear_q <= 1'b0;
+    else if (apb_reset) apb_reset_since_clear_q <= 1'b1;
+
     if (cleared && !serviced && credit_q != 2'd3) credit_q <= credit_q + 2'd1;
     else if (serviced && !cleared && credit_q != 2'd0) credit_q <= credit_q - 2'd1;
   end
@@ -273,6 +280,10 @@ module cdc_fv (
 
       // The DSP side clears its sticky bit only for a W1C, and at most once for each
       a_clear_once : assert (!serviced || credit_q != 2'd0 || cleared);
+
+      // A clear acts on the fifth DSP edge after its W1C at the latest, whatever the APB clock
+      // does after the write, unless the APB side has been reset since
+      a_clear_edge : assert (!serviced || apb_reset_since_clear_q || clear_edges_q <= 3'd4);
     end
   end
 endmodule

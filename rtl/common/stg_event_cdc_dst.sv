@@ -11,12 +11,10 @@ module stg_event_cdc_dst (
 );
   logic level_sync;
   logic status_q;
-  logic pending_q;  // clear written, handshake not started yet
+  logic clear_set;
   logic send_busy;
   logic send_done;
-  logic clearing;
   logic raise;
-  logic launch;
 
   // LEVEL SYNCHRONIZER
   stg_sync_2ff #(
@@ -29,11 +27,17 @@ module stg_event_cdc_dst (
   );
 
   // CLEAR HANDSHAKE
+  // The request rises on the write edge itself, because pclk may stop after the access and
+  // an event raised in the meantime must not be taken by a late clear. A set bit implies an
+  // idle handshake, so the send is refused only while the block is not ready. Such a clear
+  // starts nothing, and the bit rises again if the DSP side still holds the event.
+  assign clear_set = clear && status_q;
+
   stg_hs_send u_clear (
       .clk(clk),
       .rst_n(rst_n),
       .ready(ready),
-      .start(pending_q),
+      .start(clear_set),
       .ack_async(clear_ack_async),
       .req(clear_req),
       .busy(send_busy),
@@ -41,27 +45,17 @@ module stg_event_cdc_dst (
   );
 
   // STATUS BIT
-  // The level is ignored from the write until the clear handshake has ended, so the level
-  // still high from the cleared event cannot raise the bit again.
-  assign clearing = pending_q || send_busy;
-  assign raise = level_sync && !clearing && !status_q;
-  assign launch = pending_q && ready && !send_busy;
+  // The level is ignored until the clear handshake has ended, so the level still high
+  // from the cleared event cannot raise the bit again.
+  assign raise = level_sync && !send_busy && !status_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      status_q  <= 1'b0;
-      pending_q <= 1'b0;
-    end else begin
-      if (raise) begin
-        status_q <= 1'b1;
-      end else if (clear && status_q) begin
-        status_q  <= 1'b0;
-        pending_q <= 1'b1;
-      end
-
-      if (launch) begin
-        pending_q <= 1'b0;
-      end
+      status_q <= 1'b0;
+    end else if (raise) begin
+      status_q <= 1'b1;
+    end else if (clear_set) begin
+      status_q <= 1'b0;
     end
   end
 

@@ -42,6 +42,7 @@ module stg_apb_regs_chk
     input logic        [           1:0] result,
     input logic        [    EVENTS-1:0] irq_status,
     input logic        [    EVENTS-1:0] irq_enable,
+    input logic        [    EVENTS-1:0] irq_clear,
     input logic        [      CMDS-1:0] cmd_start,
     input logic        [      CMDS-1:0] cmd_busy,
     input logic                         hist_start,
@@ -184,6 +185,13 @@ module stg_apb_regs_chk
     assert property (live_q && $rose(clear_req[index]) |-> ready_q);
     a_clear_held :
     assert property (live_q && $fell(clear_req[index]) |-> held_clear[index]);
+
+    // A W1C of a set bit raises its clear request on the write edge itself, so the request
+    // reaches the DSP side even if pclk stops after the access.
+    a_clear_idle :
+    assert property (irq_status[index+1] |-> !clear_req[index]);
+    a_clear_launch :
+    assert property (irq_clear[index+1] && irq_status[index+1] && ready |=> clear_req[index]);
   end
 
   // Data sent with a request holds until the acknowledge has fallen
@@ -274,6 +282,7 @@ bind stg_apb_regs stg_apb_regs_chk u_chk (
     .result(result_q),
     .irq_status(irq_status),
     .irq_enable(irq_enable_q),
+    .irq_clear(irq_clear),
     .cmd_start(cmd_start),
     .cmd_busy(cmd_busy),
     .hist_start(hist_start),
