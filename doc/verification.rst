@@ -464,9 +464,12 @@ Features
      - ``ctl_*_snapshot_dsp_reset``, ``ctl_*_hist_dsp_reset``
      - the answers of the control-bench model; ``a_snapshot_kept``, ``a_hist_data_kept``,
        ``a_refused_snapshot``, ``a_refused_hist``
-   * - interrupts and events across a stopped ``pclk``
-     - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``*32_mon_irq_*``
-     - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``
+   * - interrupts and events across a stopped ``pclk``; an event raised 1 to 47 DSP cycles
+       after a W1C while ``pclk`` is stopped or at a sixteenth of ``clk_dsp``
+     - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``ctl_*_pclk_stop_clear*``,
+       ``*32_mon_irq_*``
+     - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``,
+       ``a_clear_launch``, ``a_clear_edge`` (formal ``cdc``)
    * - commands and snapshot
      - ``ctl_*_cmd``, ``ctl_*_snapshot``
      - ``a_snapshot``

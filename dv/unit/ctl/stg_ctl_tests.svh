@@ -681,6 +681,76 @@ task automatic test_irq_set_clear();
   if (apb_hits == 0) bench_error("no W1C met the cycle its bit was raised");
 endtask
 
+// EVENT AFTER A W1C, PCLK STOPPED OR SLOW
+// The clear acts on the fifth DSP edge after the write edge (the sixth when the first
+// synchronizer stage misses), so an event sampled on edge 6 or later must be seen and one
+// sampled on edge 4 or earlier must be cleared.
+task automatic test_pclk_stop_clear();
+  /*verilator no_inline_task*/
+  localparam int unsigned FIRST_KEPT = 6;
+  localparam int unsigned LAST_CLEARED = 4;
+  localparam int unsigned RESTART_CYCLES = 60;
+  localparam logic [EVENTS-1:0] PRBS_BIT = EVENTS'(1 << EV_PRBS);
+  word_t data;
+  longint write_dsp_edges;
+  longint offset;
+  int pulses;
+  int kept;
+  int cleared;
+  write_reg(REG_IRQ_ENABLE, 32'(PRBS_BIT));
+  kept = 0;
+  cleared = 0;
+
+  for (int stop = 1; stop >= 0; stop--) begin
+    for (int delay = 0; delay < 47; delay++) begin
+      pulse_event(EV_PRBS - 1);
+      pclk_wait(8);
+      read_reg(REG_IRQ_STATUS, data);
+      if (data[EVENTS-1:0] !== PRBS_BIT)
+        bench_error($sformatf("IRQ_STATUS 0x%02h before the W1C", data[EVENTS-1:0]));
+
+      // W1C, pclk stopped on the first pass
+      write_reg(REG_IRQ_STATUS, 32'(PRBS_BIT));
+      if (stop) pclk_run = 1'b0;
+      write_dsp_edges = dsp_edges - ((dsp_edge_time == $realtime) ? 1 : 0);
+      pulses = event_edges[EV_PRBS-1].size();
+
+      dsp_wait(delay);
+      pulse_event(EV_PRBS - 1);
+      while (dsp_edges < write_dsp_edges + RESTART_CYCLES) dsp_wait(1);
+      pclk_run = 1'b1;
+      if (event_edges[EV_PRBS-1].size() != pulses + 1) bench_error("PRBS pulse not sampled");
+      offset = event_edges[EV_PRBS-1][$] - write_dsp_edges;
+
+      // Two reads after the clear handshake, then the irq
+      pclk_wait(60);
+      read_reg(REG_IRQ_STATUS, data);
+      if (offset >= FIRST_KEPT && data[EV_PRBS] !== 1'b1)
+        bench_error($sformatf(
+                    "PRBS event on DSP edge %0d after the W1C lost (pclk %s)",
+                    offset,
+                    stop ? "stopped" : "running"
+                    ));
+      if (offset <= LAST_CLEARED && data[EV_PRBS] !== 1'b0)
+        bench_error($sformatf("PRBS event on DSP edge %0d after the W1C not cleared", offset));
+      pclk_wait(400);
+      read_reg(REG_IRQ_STATUS, data);
+      if (offset >= FIRST_KEPT && (data[EV_PRBS] !== 1'b1 || irq !== 1'b1))
+        bench_error($sformatf(
+                    "PRBS event on DSP edge %0d after the W1C gone 460 cycles later", offset));
+      if (offset >= FIRST_KEPT) kept++;
+      if (offset <= LAST_CLEARED) cleared++;
+
+      if (data[EV_PRBS]) begin
+        write_reg(REG_IRQ_STATUS, 32'(PRBS_BIT));
+        wait_clear_done(EV_PRBS - 1);
+      end
+      if (cdc.event_level[EV_PRBS-1] !== 1'b0) bench_error("PRBS sticky after the last clear");
+    end
+  end
+  if (kept == 0 || cleared == 0) bench_error("the delays met neither side of the clear edge");
+endtask
+
 // SNAPSHOT
 task automatic test_snapshot();
   /*verilator no_inline_task*/
@@ -1777,6 +1847,7 @@ task automatic run_test(string name);
     "pclk_stop_commit": test_pclk_stop_commit();
     "pclk_stop_events": test_pclk_stop_events();
     "irq_set_clear": test_irq_set_clear();
+    "pclk_stop_clear": test_pclk_stop_clear();
     "snapshot": test_snapshot();
     "cmd": test_cmd();
     "hist": test_hist();
