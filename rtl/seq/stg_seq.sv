@@ -4,22 +4,22 @@ module stg_seq
 #(
     parameter variant_e VARIANT = VARIANT_LR
 ) (
-    input  logic                       clk_dsp,
-    input  logic                       rst_dsp_n,
-           stg_set_if.stage            sets,
-           stg_seq_if.seq              seq,
-    input  logic                       start,
-    input  logic                       signal_detect,
-    input  logic                       lock,
-    output logic                       agc_run,
-    output logic                       agc_fast,
-    output logic                       agc_track,
-    output logic                       adapt_run,
-    output logic                       cdr_hold,
-    output seq_state_e                 state,
-    output logic                       bringup_done,
-    output logic                       bringup_fail,
-    output logic       [BRINGUP_W-1:0] bringup_cycles
+    input  logic                            clk_dsp,
+    input  logic                            rst_dsp_n,
+           stg_set_if.stage                 sets,
+           stg_seq_if.seq                   seq,
+    input  logic                            start,
+    input  logic                            signal_detect,
+    input  logic                            lock,
+    output logic                            agc_run,
+    output logic                            agc_fast,
+    output logic                            agc_track,
+    output logic                            adapt_run,
+    output logic                            cdr_hold,
+    output seq_state_e                      state,
+    output logic                            bringup_done,
+    output logic                            bringup_fail,
+    output logic            [BRINGUP_W-1:0] bringup_cycles
 );
 
   localparam int unsigned TIMER_W = 16;
@@ -47,6 +47,8 @@ module stg_seq
   // Commit of the current state
   logic commit_state;  // the state commits on entry
   logic commit_done_q;  // the current state's commit is done
+  logic commit_done_now;  // the current state's commit is done on this edge
+  logic track_done;  // TRACK's commit is done on this edge
   logic req_q;
   logic req_current_q;  // the outstanding request belongs to the current state
   logic req_low_q;  // the request has been low for a cycle
@@ -70,7 +72,10 @@ module stg_seq
   endfunction
 
   // NEXT STATE
+  // Exits on one edge rank as loss of signal, loss of lock, lock or commit done, then the timer
   assign lock_fall = lock_q && !lock;
+  assign commit_done_now = req_q && seq.seq_done && req_current_q;
+  assign track_done = state_q == SEQ_TRACK && commit_done_now;
 
   always_comb begin
     state_next = state_q;
@@ -109,7 +114,9 @@ module stg_seq
       SEQ_TRACK: begin
         if (!signal_detect) state_next = SEQ_WAIT_SIGNAL;
         else if (lock_fall) state_next = SEQ_REACQUIRE;
-        else if (!commit_done_q && expired(timer_q, t_track)) state_next = SEQ_FAIL;
+        else if (!commit_done_q && !track_done && expired(timer_q, t_track)) begin
+          state_next = SEQ_FAIL;
+        end
       end
       SEQ_REACQUIRE: begin
         if (!signal_detect) state_next = SEQ_WAIT_SIGNAL;
@@ -137,7 +144,7 @@ module stg_seq
       end
       if (start && (state_q == SEQ_IDLE || state_q == SEQ_FAIL)) begin
         trained_q <= 1'b0;
-      end else if (state_q == SEQ_TRACK && commit_done_q) begin
+      end else if (track_done) begin
         trained_q <= 1'b1;
       end
     end
@@ -162,7 +169,7 @@ module stg_seq
       if (state_next != state_q) begin
         commit_done_q <= 1'b0;
         req_current_q <= 1'b0;
-      end else if (req_q && seq.seq_done && req_current_q) begin
+      end else if (commit_done_now) begin
         commit_done_q <= 1'b1;
       end
 
@@ -227,6 +234,8 @@ module stg_seq
   assign agc_track = state_q == SEQ_TRACK;
 
   // EVENTS AND BRING-UP TIME
+  // TRACK's commit done completes the bring-up even when a loss of signal or of lock leaves
+  // TRACK on the same edge, so the length is taken ahead of the leave.
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       counting_q <= 1'b0;
@@ -235,17 +244,16 @@ module stg_seq
       bringup_done <= 1'b0;
       bringup_fail <= 1'b0;
     end else begin
-      bringup_done <= state_q == SEQ_TRACK && req_q && seq.seq_done && req_current_q;
+      bringup_done <= track_done;
       bringup_fail <= state_next == SEQ_FAIL && state_q != SEQ_FAIL;
       if (state_q == SEQ_WAIT_SIGNAL && state_next == SEQ_AGC) begin
         counting_q <= 1'b1;
         count_q <= '0;
-      end else if (state_next == SEQ_WAIT_SIGNAL || state_next == SEQ_FAIL) begin
-        counting_q <= 1'b0;
-      end else if (counting_q && state_q == SEQ_TRACK && req_q && seq.seq_done && req_current_q)
-      begin
+      end else if (counting_q && track_done) begin
         counting_q <= 1'b0;
         bringup_cycles <= (count_q == BRINGUP_MAX) ? BRINGUP_MAX : count_q + 1'b1;
+      end else if (state_next == SEQ_WAIT_SIGNAL || state_next == SEQ_FAIL) begin
+        counting_q <= 1'b0;
       end else if (counting_q && count_q != BRINGUP_MAX) begin
         count_q <= count_q + 1'b1;
       end
