@@ -145,6 +145,87 @@ module seq_fv
     endcase
   end
 
+  // EXIT ORDER
+  // Next state from the inputs of the last cycle, ranked as loss of signal, loss of lock, lock or
+  // commit done, then the timer
+  logic lock_seen_q;
+  logic trained_q;
+  logic track_done;
+  seq_state_e expected;
+  seq_state_e expected_q;
+  logic counting_q;
+  logic [BRINGUP_W-1:0] count_q;  // edges since WAIT_SIGNAL was left on signal detect, less one
+  logic [BRINGUP_W-1:0] count_next;
+  logic length_taken_q;  // the last edge ended a counted bring-up
+  logic [BRINGUP_W-1:0] length_q;
+  logic [BRINGUP_W-1:0] bringup_prev;
+  logic track_done_q;
+
+  assign track_done = (state == SEQ_TRACK) && seq.seq_req && seq.seq_done && u_seq.req_current_q;
+
+  always_comb begin
+    expected = state;
+    if (!signal_detect && !(state inside {SEQ_IDLE, SEQ_WAIT_SIGNAL, SEQ_FAIL})) begin
+      expected = SEQ_WAIT_SIGNAL;
+    end else if (lock_seen_q && !lock && (state inside {SEQ_FFE, SEQ_MLSE, SEQ_TRACK})) begin
+      expected = (state == SEQ_TRACK) ? SEQ_REACQUIRE : SEQ_ACQUIRE;
+    end else begin
+      unique case (state)
+        SEQ_IDLE, SEQ_FAIL: if (start) expected = SEQ_WAIT_SIGNAL;
+        SEQ_WAIT_SIGNAL: begin
+          if (signal_detect) expected = SEQ_AGC;
+          else if (dwell >= limit) expected = SEQ_FAIL;
+        end
+        SEQ_AGC: begin
+          if (dwell >= limit) expected = trained_q ? SEQ_REACQUIRE : SEQ_ACQUIRE;
+        end
+        SEQ_ACQUIRE: begin
+          if (u_seq.commit_done_q && lock) expected = SEQ_FFE;
+          else if (dwell >= limit) expected = SEQ_FAIL;
+        end
+        SEQ_FFE: begin
+          if (dwell >= limit) expected = SHORT_REACH ? SEQ_TRACK : SEQ_MLSE;
+        end
+        SEQ_MLSE: begin
+          if (u_seq.commit_done_q) expected = SEQ_TRACK;
+          else if (dwell >= limit) expected = SEQ_FAIL;
+        end
+        SEQ_TRACK: begin
+          if (!u_seq.commit_done_q && !track_done && dwell >= limit) expected = SEQ_FAIL;
+        end
+        SEQ_REACQUIRE: begin
+          if (u_seq.commit_done_q && lock) expected = SEQ_TRACK;
+          else if (dwell >= limit) expected = SEQ_FAIL;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign count_next = (count_q == '1) ? count_q : count_q + 1'b1;
+
+  always_ff @(posedge clk_dsp) begin
+    lock_seen_q <= rst_dsp_n && lock;
+    expected_q <= expected;
+    track_done_q <= track_done;
+    length_taken_q <= counting_q && track_done;
+    length_q <= count_next;
+    if (!rst_dsp_n) begin
+      counting_q <= 1'b0;
+      count_q <= '0;
+    end else if (state == SEQ_WAIT_SIGNAL && signal_detect) begin
+      counting_q <= 1'b1;
+      count_q <= '0;
+    end else if ((state inside {SEQ_WAIT_SIGNAL, SEQ_FAIL}) || track_done) begin
+      counting_q <= 1'b0;
+    end else if (counting_q) begin
+      count_q <= count_next;
+    end
+    bringup_prev <= bringup_cycles;
+    if (!rst_dsp_n || (start && (state inside {SEQ_IDLE, SEQ_FAIL}))) trained_q <= 1'b0;
+    else if (track_done) trained_q <= 1'b1;
+  end
+
   // PROPERTIES
   logic bounded;
   logic grant_prev;
@@ -167,6 +248,23 @@ module seq_fv
       a_state_bound : assert (!bounded || dwell <= limit);
       a_ctrl_held : assert (!bounded || (state != state_prev) || (work_set.ctrl == ctrl_prev));
       a_timer : assert (u_seq.timer_q == dwell);
+
+      // Exit order, and a TRACK commit done completes the bring-up whatever the same edge enters
+      a_legal_state : assert (state <= SEQ_FAIL);
+      a_exit_order : assert (state == expected_q);
+      a_bringup_done : assert (bringup_done == track_done_q);
+      a_bringup_length : assert (!length_taken_q || bringup_cycles == length_q);
+      a_bringup_held : assert (length_taken_q || bringup_cycles == bringup_prev);
+      a_trained : assert (trained_q == u_seq.trained_q);
+      a_lock_seen : assert (lock_seen_q == u_seq.lock_q);
+
+      // Lemmas: the sequencer stops its count on the edge that enters WAIT_SIGNAL or FAIL, one
+      // edge before this one
+      a_count_match :
+      assert (!u_seq.counting_q || (counting_q && (count_q == u_seq.count_q) &&
+          !(state inside {SEQ_WAIT_SIGNAL, SEQ_FAIL})));
+      a_count_stopped :
+      assert (!counting_q || u_seq.counting_q || (state inside {SEQ_WAIT_SIGNAL, SEQ_FAIL}));
 
       // A sequencer request is copied within a software commit's drain, and a copied one
       // ends by seq_done (its flip and drain are bounded in the commit controller proof)
