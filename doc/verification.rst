@@ -262,6 +262,11 @@ undecided TIMEOUT. Such a task is reported as a known failure and not counted as
        request is started within a drain
      - ``seq_lr``, ``seq_sr``
      - ``a_state_bound``, ``a_timer``, ``a_request_wait``, ``a_seq_runs``
+   * - sequencer exits ranked as loss of signal, loss of lock, lock or commit done, then
+       the timer, in every state, and BRINGUP_DONE and the bring-up length taken on the edge
+       at which TRACK's commit is done, whatever state that edge enters
+     - ``seq_lr``, ``seq_sr``
+     - ``a_exit_order``, ``a_bringup_done``, ``a_bringup_length``, ``a_bringup_held``
    * - four-phase handshakes and event crossing with either reset alone
      - ``cdc``
      - ``a_req_rise_ready``, ``a_ack_rise_ready``, ``a_ack_once``, ``a_clear_once``
