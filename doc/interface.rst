@@ -2211,7 +2211,8 @@ path. It never writes a set directly.
 When exits meet on one edge, loss of signal wins, then loss of lock, then lock or a commit
 done, then the timer, in every state including TRACK. A START on the edge that enters FAIL
 is ignored. BRINGUP_DONE is raised whenever TRACK's commit is done, also when the state is
-left on that edge.
+left on that edge. ACQUIRE, REACQUIRE and MLSE act on their commit done from the next edge,
+so on the edge at which it is done their timer can still leave to FAIL.
 
 IDLE leaves the loops to software: the AGC runs when ``agc_en`` is 1 and the adaptation
 engine when ``adapt_freeze`` is 0. FAIL leaves the AGC to software in the same way but
@@ -2277,9 +2278,10 @@ The sequencer samples ``lock`` and ``signal_detect`` of the clock recovery and t
   the signal may come back at another amplitude.
 * Loss of lock (lock falling) in TRACK goes to REACQUIRE with the adapted taps frozen.
   In FFE or MLSE it goes back to ACQUIRE, whose timer restarts.
-* The sequencer is trained once it first reaches TRACK after a START. A trained sequencer
-  re-acquires through REACQUIRE and returns to TRACK without a new FFE phase; START and
-  the DSP reset clear it.
+* The sequencer is trained from the edge at which TRACK's commit is first done after a
+  START, also when that edge leaves TRACK. A trained sequencer re-acquires through
+  REACQUIRE and returns to TRACK without a new FFE phase. START and the DSP reset clear
+  it.
 
 Events and status
 ~~~~~~~~~~~~~~~~~
