@@ -113,6 +113,10 @@ set port_budgets {
   stg_regs_flat status* 0.75 {passes the work tag multiplexer of the core glue}
   stg_core_glue event_pulse* 0.25 {captured by the sticky register of an event source of the register file}
   stg_regs_flat event_pulse* 0.75 {passes the edge logic of the core glue}
+  stg_cdr_flat dec_sym* 0.1 {launched by the output register of the slicer}
+  stg_cdr_flat dec_err* 0.1 {launched by the output register of the slicer}
+  stg_slicer_flat out_sym* 0.9 {read by the detector sums of the clock recovery}
+  stg_slicer_flat out_err* 0.9 {read by the detector sums of the clock recovery}
   stg_mlse_metrics metric* 0.9 {launched by the stage 2 register, read by the trees and the delay line}
   stg_mlse_tree metric* 0.1 {launched by the stage 2 register of the metric chunk}
   stg_mlse_line metric* 0.1 {launched by the stage 2 register of the metric chunk}
