@@ -5,6 +5,11 @@ package stg_reg_words_pkg;
   typedef logic [BANK_WORDS-1:0][31:0] bank_words_t;
   typedef logic [CTRL_WORDS-1:0][31:0] ctrl_words_t;
 
+  // INTERRUPT CLEAR
+  // An event raised this many DSP edges after the edge of its W1C, or fewer, may be lost to that
+  // W1C. An event raised later must set its IRQ_STATUS bit.
+  localparam int IRQ_CLEAR_FREE_EDGES = 4;
+
   // PACKING
   function automatic logic [1:0][31:0] gear_to_words(gear_grp_t gear);
     logic [1:0][31:0] words;

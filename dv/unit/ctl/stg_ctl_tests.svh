@@ -681,6 +681,130 @@ task automatic test_irq_set_clear();
   if (apb_hits == 0) bench_error("no W1C met the cycle its bit was raised");
 endtask
 
+// EVENT AFTER A W1C, PCLK STOPPED OR SLOW
+localparam int W1C_STOP_SPAN = 47;
+localparam int W1C_RUN_SPAN = 40;
+localparam int W1C_RESTART = 60;  // DSP edges from the W1C edge to the pclk restart
+localparam int W1C_FIRST_READ = 60;  // pclk edges after the restart
+localparam int W1C_LAST_READ = 460;
+
+// Pulse of one event sampled by the given DSP edge. The pulse is driven directly, after the
+// bench's own drive of the cycle before, so that a pulse on the next edge can still be made.
+task automatic pulse_event_on(int index, longint target);
+  /*verilator no_inline_task*/
+  realtime elapsed;
+  while (dsp_edges < target - 1) dsp_wait(1);
+  elapsed = $realtime - dsp_edge_time;
+  if (elapsed < realtime'(DRIVE_SKEW + 3)) #(realtime'(DRIVE_SKEW + 3) - elapsed);
+  if (dsp_edges != target - 1)
+    bench_error($sformatf("DSP edge %0d passed before the pulse", target));
+  event_pulse[index] = 1'b1;
+  dsp_wait(1);
+endtask
+
+task automatic w1c_read_check(int bit_index, int delay, bit must_set, string when,
+                              output word_t data);
+  /*verilator no_inline_task*/
+  read_reg(REG_IRQ_STATUS, data);
+  if ($isunknown(data[EVENTS-1:0]) || $isunknown(irq))
+    bench_error($sformatf("d %0d, %s: IRQ_STATUS 0x%02h, irq %b unknown", delay, when,
+                          data[EVENTS-1:0], irq));
+  else if ((data[EVENTS-1:0] & ~(EVENTS'(1) << bit_index)) != 0)
+    bench_error($sformatf("d %0d, %s: IRQ_STATUS 0x%02h has bits other than %0d", delay, when,
+                          data[EVENTS-1:0], bit_index));
+  else if (must_set && !data[bit_index])
+    bench_error($sformatf("event %0d at d %0d lost, IRQ_STATUS 0x%02h %s", bit_index, delay,
+                          data[EVENTS-1:0], when));
+  else if (irq !== data[bit_index])
+    bench_error($sformatf("d %0d, %s: irq %b with IRQ_STATUS 0x%02h", delay, when, irq,
+                          data[EVENTS-1:0]));
+endtask
+
+// One event, its W1C, and the same event again on the DSP edge delay after the W1C edge
+task automatic w1c_round(int bit_index, int delay, bit stop, output bit kept);
+  /*verilator no_inline_task*/
+  word_t   data;
+  word_t   last;
+  longint  write_dsp;
+  longint  restart_pclk;
+  realtime write_time;
+
+  // Clean start
+  wait_clear_done(bit_index - 1);
+  read_reg(REG_IRQ_STATUS, data);
+  if (data[EVENTS-1:0] !== '0)
+    bench_error($sformatf("d %0d: IRQ_STATUS 0x%02h before the round", delay, data[EVENTS-1:0]));
+
+  // First event
+  pulse_event(bit_index - 1);
+  pclk_wait(10);
+  read_reg(REG_IRQ_STATUS, data);
+  if (data[EVENTS-1:0] !== EVENTS'(1) << bit_index)
+    bench_error($sformatf("d %0d: first event gives IRQ_STATUS 0x%02h", delay, data[EVENTS-1:0]));
+
+  // W1C, then pclk stops after its access phase
+  write_reg(REG_IRQ_STATUS, 32'(1) << bit_index);
+  if (stop) pclk_run = 1'b0;
+  write_time = $realtime;
+  write_dsp  = dsp_edges;
+  if (dsp_edge_time == write_time) bench_error("W1C edge meets a DSP edge");
+
+  // Second event, then pclk back
+  pulse_event_on(bit_index - 1, write_dsp + longint'(delay));
+  while (dsp_edges < write_dsp + W1C_RESTART) dsp_wait(1);
+  if (event_edges[bit_index-1][$] != write_dsp + longint'(delay))
+    bench_error($sformatf("second event on DSP edge %0d after the W1C, %0d wanted",
+                          event_edges[bit_index-1][$] - write_dsp, delay));
+  if (stop && pclk_edges != write_edges[$])
+    bench_error($sformatf("pclk made %0d edges while stopped", pclk_edges - write_edges[$]));
+  pclk_run = 1'b1;
+  restart_pclk = pclk_edges;
+
+  // Two reads, which must agree because nothing else sets or clears the bit
+  while (pclk_edges < restart_pclk + W1C_FIRST_READ) @(posedge pclk);
+  w1c_read_check(bit_index, delay, delay > IRQ_CLEAR_FREE_EDGES, "at the first read", data);
+  while (pclk_edges < restart_pclk + W1C_LAST_READ) @(posedge pclk);
+  w1c_read_check(bit_index, delay, delay > IRQ_CLEAR_FREE_EDGES, "at the second read", last);
+  if (last[EVENTS-1:0] !== data[EVENTS-1:0])
+    bench_error($sformatf("d %0d: IRQ_STATUS 0x%02h, then 0x%02h with no event or W1C", delay,
+                          data[EVENTS-1:0], last[EVENTS-1:0]));
+  kept = last[bit_index];
+
+  // Back to clean
+  if (last[bit_index]) write_reg(REG_IRQ_STATUS, 32'(1) << bit_index);
+  wait_clear_done(bit_index - 1);
+  read_reg(REG_IRQ_STATUS, data);
+  if (data[EVENTS-1:0] !== '0)
+    bench_error($sformatf("d %0d: IRQ_STATUS 0x%02h after the final W1C", delay, data[EVENTS-1:0]));
+endtask
+
+// Every event that crosses from the DSP side, unless +W1C_EVENTS gives a mask of IRQ_STATUS bits
+task automatic test_w1c_pclk(bit stop);
+  /*verilator no_inline_task*/
+  int span;
+  int mask;
+  bit kept;
+  string lost;
+  int lost_count;
+  span = stop ? W1C_STOP_SPAN : W1C_RUN_SPAN;
+  if (!$value$plusargs("W1C_EVENTS=%h", mask)) mask = 32'h7e;
+  write_reg(REG_IRQ_ENABLE, 32'h7f);
+  for (int bit_index = EV_LOS; bit_index < EVENTS; bit_index++) begin
+    if (!mask[bit_index]) continue;
+    lost = "";
+    lost_count = 0;
+    for (int delay = 1; delay <= span; delay++) begin
+      w1c_round(bit_index, delay, stop, kept);
+      if (!kept) begin
+        lost = {lost, $sformatf(" %0d", delay)};
+        lost_count++;
+      end
+    end
+    $display("event %0d, pclk %s: lost at d =%s (%0d of %0d)", bit_index,
+             stop ? "stopped" : "running", lost_count ? lost : " none", lost_count, span);
+  end
+endtask
+
 // SNAPSHOT
 task automatic test_snapshot();
   /*verilator no_inline_task*/
@@ -1777,6 +1901,8 @@ task automatic run_test(string name);
     "pclk_stop_commit": test_pclk_stop_commit();
     "pclk_stop_events": test_pclk_stop_events();
     "irq_set_clear": test_irq_set_clear();
+    "w1c_pclk_stop": test_w1c_pclk(1'b1);
+    "w1c_pclk_run": test_w1c_pclk(1'b0);
     "snapshot": test_snapshot();
     "cmd": test_cmd();
     "hist": test_hist();
