@@ -1066,6 +1066,107 @@ module stg_ref_selftest;
     if (disagreements == 0) failures.push_back("no window with two minimum-cost paths was drawn");
   endtask
 
+  // SEQUENCER EXITS ON ONE EDGE
+
+  // The SR sequencer from START on a line with signal and lock. Every commit flips two edges
+  // after its request, so it is done 35 edges after the request.
+  class stg_seq_driver;
+    stg_ref_seq seq;
+    ctrl_grp_t ctrl;
+    longint at;
+    longint los_edge;  // first edge stepped without signal, -1 for none
+    longint lol_edge;  // first edge stepped without lock, -1 for none
+
+    function new(int t_track);
+      seq = new(VARIANT_SR);
+      ctrl = ctrl_default(VARIANT_SR);
+      ctrl.t_agc = 16'd8;
+      ctrl.t_acq = 16'd200;
+      ctrl.t_ffe = 16'd8;
+      ctrl.t_track = 16'(t_track);
+      at = 0;
+      los_edge = -1;
+      lol_edge = -1;
+      step_to(4);
+      seq.start();
+    endfunction
+
+    function void step_to(longint last);
+      while (at <= last) begin
+        bit signal;
+        bit lock;
+        signal = los_edge < 0 || at < los_edge;
+        lock = lol_edge < 0 || at < lol_edge;
+        seq.step(at, signal, lock, ctrl, 1'b0);
+        if (seq.owns_flip(at) && at >= seq.raised_edge + 2) seq.flip_at = at;
+        at++;
+      end
+    endfunction
+  endclass
+
+  task automatic test_seq_hand();
+    stg_seq_driver driver;
+    longint entered;
+    longint done_edge;
+    longint left;
+    int tie;
+
+    // TRACK's entry and the edge its commit is done, with a long timer
+    driver = new(200);
+    driver.step_to(400);
+    expect_equal("long t_track: TRACK", driver.seq.state, SEQ_TRACK);
+    entered = driver.seq.state_edges[SEQ_TRACK];
+    done_edge = driver.seq.released_edge;
+    left = driver.seq.state_edges[SEQ_AGC];
+    expect_equal("long t_track: done 35 edges after the entry", done_edge - entered, 35);
+    expect_equal("long t_track: SNAP_BRINGUP", driver.seq.bringup, done_edge - left);
+    tie = int'(done_edge - entered - 1);
+
+    // The commit done wins over the timer on one edge
+    driver = new(tie);
+    driver.step_to(done_edge + 4);
+    expect_equal("tie: TRACK", driver.seq.state, SEQ_TRACK);
+    expect_equal("tie: BRINGUP_DONE", driver.seq.done_events, 1);
+    expect_equal("tie: no BRINGUP_FAIL", driver.seq.fail_events, 0);
+    expect_equal("tie: SNAP_BRINGUP", driver.seq.bringup, done_edge - left);
+
+    // The timer one edge earlier, with a START on the edge that enters FAIL
+    driver = new(tie - 1);
+    driver.step_to(done_edge - 2);
+    driver.seq.start();
+    driver.step_to(done_edge + 4);
+    expect_equal("timer first: FAIL", driver.seq.state, SEQ_FAIL);
+    expect_equal("timer first: FAIL entered", driver.seq.entered, done_edge - 1);
+    expect_equal("timer first: BRINGUP_FAIL", driver.seq.fail_events, 1);
+    expect_equal("timer first: no BRINGUP_DONE", driver.seq.done_events, 0);
+    expect_equal("timer first: SNAP_BRINGUP unchanged", driver.seq.bringup, 0);
+
+    // Loss of signal on the done edge
+    driver = new(200);
+    driver.los_edge = done_edge;
+    driver.step_to(done_edge + 4);
+    expect_equal("loss of signal on the done edge: WAIT_SIGNAL", driver.seq.state,
+                 SEQ_WAIT_SIGNAL);
+    expect_equal("loss of signal on the done edge: BRINGUP_DONE", driver.seq.done_events, 1);
+    expect_equal("loss of signal on the done edge: SNAP_BRINGUP", driver.seq.bringup,
+                 done_edge - left);
+
+    // Loss of lock on the done edge, then a re-acquisition that leaves SNAP_BRINGUP alone
+    driver = new(200);
+    driver.lol_edge = done_edge;
+    driver.step_to(done_edge + 1);
+    expect_equal("loss of lock on the done edge: REACQUIRE", driver.seq.state, SEQ_REACQUIRE);
+    expect_equal("loss of lock on the done edge: BRINGUP_DONE", driver.seq.done_events, 1);
+    expect_equal("loss of lock on the done edge: SNAP_BRINGUP", driver.seq.bringup,
+                 done_edge - left);
+    driver.lol_edge = -1;
+    driver.step_to(done_edge + 200);
+    expect_equal("re-acquisition: TRACK", driver.seq.state, SEQ_TRACK);
+    expect_equal("re-acquisition: from REACQUIRE", driver.seq.previous, SEQ_REACQUIRE);
+    expect_equal("re-acquisition: BRINGUP_DONE", driver.seq.done_events, 2);
+    expect_equal("re-acquisition: SNAP_BRINGUP unchanged", driver.seq.bringup, done_edge - left);
+  endtask
+
   // TOP-LEVEL MODEL SCENARIOS
 
   task automatic top_check(string name, string reason);
@@ -1157,6 +1258,7 @@ module stg_ref_selftest;
       "ffe_conv": test_ffe_conv();
       "mlse_tie": test_mlse_tie();
       "mlse_viterbi": test_mlse_viterbi();
+      "seq_hand": test_seq_hand();
       "top_clean": test_top_clean();
       "top_timing": test_top_timing();
       default: failures.push_back($sformatf("unknown test %s", name));
@@ -1187,6 +1289,7 @@ module stg_ref_selftest;
           "ffe_conv",
           "mlse_tie",
           "mlse_viterbi",
+          "seq_hand",
           "top_clean",
           "top_timing"
       };

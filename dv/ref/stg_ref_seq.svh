@@ -223,9 +223,10 @@ class stg_ref_seq;
       released_edge = at;
     end
 
-    // Next state: loss of signal, then loss of lock, then the state's own progress. ACQUIRE,
-    // REACQUIRE and MLSE move on only after the edge at which their commit is done, so a lock that
-    // is already high moves ACQUIRE and REACQUIRE on one edge later, and MLSE leaves one edge later.
+    // Next state: loss of signal, then loss of lock, then lock or a commit done, then the timer.
+    // ACQUIRE, REACQUIRE and MLSE move on only after the edge at which their commit is done, so a
+    // lock that is already high moves ACQUIRE and REACQUIRE on one edge later, and MLSE leaves one
+    // edge later. TRACK stays on the edge its commit is done whatever its timer.
     next = state;
     if (seq_watches_signal(state) && !signal_detect) begin
       next = SEQ_WAIT_SIGNAL;
@@ -262,8 +263,8 @@ class stg_ref_seq;
     end
     start_pending = 1'b0;
 
-    // Bring-up complete when TRACK's commit is done
-    if (state == SEQ_TRACK && own_done && next == SEQ_TRACK) begin
+    // Bring-up complete when TRACK's commit is done, also on an edge that leaves TRACK
+    if (state == SEQ_TRACK && own_done) begin
       trained = 1'b1;
       done_events++;
       if (counting) begin
