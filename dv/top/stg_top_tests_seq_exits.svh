@@ -432,6 +432,169 @@ task automatic test_seq_exits(variant_e variant);
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
 endtask
 
+// TRACK'S COMMIT DONE ON THE EDGE ITS TIMER EXPIRES
+
+localparam int TIE_EPOCH = 4;
+localparam int TIE_T_SIGDET = 64;  // FAIL soon after the line is taken away
+localparam int TIE_T_AGC = 32;
+localparam int TIE_AGC_STEP = 16;  // one epoch more per run, so every bring-up is longer
+localparam int TIE_T_ACQ = 512;
+// MLSE is then entered about eight edges before an epoch boundary, so that in LR its own commit,
+// which t_track also bounds, is done several edges before TRACK's
+localparam int TIE_T_FFE = 37;
+localparam int TIE_T_TRACK_LONG = 1000;
+localparam int TIE_OFFSETS[6] = '{-3, -2, -1, 0, 0, 1};  // t_track around the tie
+localparam int TIE_RETRIES = 3;
+localparam longint TIE_LIMIT = 4000;
+
+int tie_runs = 0;
+longint tie_bringup = 0;  // SNAP_BRINGUP of the last bring-up that completed
+int tie_floor = 0;  // shortest t_track that lets MLSE reach TRACK
+
+function automatic logic [31:0] lock_word(int window, int good, int slips, int pd_thr);
+  return {16'(pd_thr), 8'(slips), 2'b0, 2'(good), 4'(window)};
+endfunction
+
+// Manual clock recovery at the eye, one-block lock windows and short epochs, the line present
+task automatic tie_prepare(stg_taps_file taps);
+  /*verilator no_inline_task*/
+  ctrl_grp_t defaults = ctrl_default(VARIANT);
+  power_on();
+  make_channel(taps, PATTERN_PRBS31, 1'b0);
+  source = SOURCE_CHANNEL;
+  write_coef(0, taps.coefficients, taps.feedback, taps.levels);
+  write_shape(0, taps.taps, taps.main);
+  if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
+  ctrl_write(CTRL_CDR, cdr_word(1'b1, taps.pi_code));
+  ctrl_write(CTRL_EPOCH, 32'(TIE_EPOCH));
+  ctrl_write(CTRL_LOCK0, lock_word(0, defaults.lock_good, defaults.lol_slips,
+                                   defaults.lock_pd_thr));
+  ctrl_write(CTRL_SEQ1, seq_timer_word(TIE_T_ACQ, TIE_T_FFE));
+  commit_ok(groups(1, 1, VARIANT == VARIANT_LR, 0, 1), 0);
+  settle_manual(taps.pi_code);
+endtask
+
+// One bring-up from IDLE or FAIL with the given t_track. The outcome follows from the edge at
+// which TRACK's timer expires and the edge at which its commit is done. Updates the t_track of
+// the tie, and reports whether the run met the tie and whether the design followed the rule.
+task automatic tie_run(int t_track, inout longint tie_track, output bit tie, output bit agreed);
+  /*verilator no_inline_task*/
+  string         step = $sformatf("run %0d, t_track %0d", tie_runs, t_track);
+  logic   [31:0] status;
+  logic   [31:0] cdr;
+  logic   [31:0] agc;
+  logic   [31:0] set_word;
+  logic   [31:0] bringup;
+  longint        start = cycle;
+  longint        left_wait;
+  longint        entered;
+  longint        timer_edge;
+  longint        done_edge;
+  longint        expected;
+  bit            to_track;
+
+  // Timers, then START with lock held
+  exit_wait_seq_idle(step);
+  ctrl_write(CTRL_SEQ0, seq_timer_word(TIE_T_SIGDET, TIE_T_AGC + TIE_AGC_STEP * tie_runs));
+  ctrl_write(CTRL_SEQ2, 32'(t_track));
+  commit_ok(groups(0, 0, 0, 0, 1), free_bank());
+  exit_wait_lock(step);
+  irq_clear(32'h7f);
+  wait_pclk(8);
+  seq_start();
+  tie_runs++;
+
+  // TRACK, then its commit's end
+  tie = 1'b0;
+  agreed = 1'b0;
+  seq_wait_state(SEQ_TRACK, TIE_LIMIT, step);
+  if (model.seq.state != SEQ_TRACK) return;
+  entered = model.seq.entered;
+  left_wait = model.seq.state_edges[SEQ_AGC];
+  if (VARIANT == VARIANT_LR) tie_floor = int'(entered - 1 - model.seq.state_edges[SEQ_MLSE]);
+  exit_wait_seq_idle(step);
+  wait_cycles(4);
+  done_edge  = model.seq.released_edge;
+  timer_edge = entered + 1 + longint'(t_track);
+  tie_track  = done_edge - entered - 1;
+  tie = done_edge == timer_edge;
+  to_track = done_edge <= timer_edge;
+  $display("%s: TRACK entered on edge %0d, its commit done on %0d, timer expiry on %0d", step,
+           entered, done_edge, timer_edge);
+
+  // The design's outcome
+  seq_snapshot(step, cdr, agc, set_word, bringup);
+  irq_status(status);
+  agreed = core_seq_state == (to_track ? SEQ_TRACK : SEQ_FAIL);
+  if (to_track) begin
+    expected = done_edge - left_wait;
+    expect_that(core_seq_state == SEQ_TRACK && set_word[23:20] == SEQ_TRACK, $sformatf(
+                "%s: state %0d, snapshot %0d, TRACK expected", step, core_seq_state,
+                set_word[23:20]));
+    expect_that(status[6:0] == 7'(1 << EV_BRINGUP_DONE), $sformatf(
+                "%s: IRQ_STATUS 0x%02h, BRINGUP_DONE alone expected", step, status[6:0]));
+    expect_that(longint'(bringup[BRINGUP_W-1:0]) == expected && expected != tie_bringup,
+                $sformatf("%s: SNAP_BRINGUP %0d, %0d expected, %0d before", step,
+                          bringup[BRINGUP_W-1:0], expected, tie_bringup));
+    tie_bringup = expected;
+  end else begin
+    expect_that(core_seq_state == SEQ_FAIL && set_word[23:20] == SEQ_FAIL, $sformatf(
+                "%s: state %0d, snapshot %0d, FAIL expected", step, core_seq_state,
+                set_word[23:20]));
+    expect_that(status[EV_BRINGUP_FAIL] && !status[EV_BRINGUP_DONE], $sformatf(
+                "%s: IRQ_STATUS 0x%02h, BRINGUP_FAIL without BRINGUP_DONE expected", step,
+                status[6:0]));
+    expect_that(longint'(bringup[BRINGUP_W-1:0]) == tie_bringup, $sformatf(
+                "%s: SNAP_BRINGUP %0d, %0d of the last completed bring-up expected", step,
+                bringup[BRINGUP_W-1:0], tie_bringup));
+  end
+  $display("%s: %s, IRQ_STATUS 0x%02h, SNAP_BRINGUP %0d", step, to_track ? "TRACK" : "FAIL",
+           status[6:0], bringup[BRINGUP_W-1:0]);
+
+  // Back to FAIL through a loss of signal, then the line returns
+  if (model.seq.state != SEQ_FAIL) begin
+    channel.amplitude = 0.0;
+    seq_wait_state(SEQ_FAIL, TIE_LIMIT, {step, ", line off"});
+    channel.amplitude = 1.0;
+  end
+  expect_that(cycle - start < 4 * TIE_LIMIT, $sformatf("%s: within %0d cycles", step,
+                                                        4 * TIE_LIMIT));
+endtask
+
+// t_track swept across the edge at which TRACK's commit is done, each run checked against the
+// exit order: the commit done wins over the timer on one edge
+task automatic test_seq_track_tie(variant_e variant);
+  /*verilator no_inline_task*/
+  stg_taps_file taps = load_taps();
+  longint       tie_track = TIE_T_TRACK_LONG;
+  int           ties = 0;
+  bit           tie;
+  bit           agreed;
+  if (!needs(variant)) return;
+  watchdog_limit = 150000;
+  tie_prepare(taps);
+  exit_watch();
+
+  // A long t_track finds the tie, and its bring-up sets SNAP_BRINGUP for the next one. Once the
+  // design has left the rule the model no longer follows it, so the sweep ends there.
+  tie_run(TIE_T_TRACK_LONG, tie_track, tie, agreed);
+  foreach (TIE_OFFSETS[index]) begin
+    int t_track = int'(tie_track) + TIE_OFFSETS[index];
+    if (!agreed) break;
+    tie_run((t_track > tie_floor) ? t_track : tie_floor, tie_track, tie, agreed);
+    if (tie) ties++;
+  end
+  for (int retry = 0; retry < TIE_RETRIES && ties == 0 && agreed; retry++) begin
+    tie_run(int'(tie_track), tie_track, tie, agreed);
+    if (tie) ties++;
+  end
+  expect_that(ties > 0, "a run met the tie of TRACK's commit and its timer");
+  $display("sequencer: %0d runs, %0d at the tie; %0d states compared with the model, %0d differ",
+           tie_runs, ties, exit_state_checked, exit_state_mismatches);
+  expect_that(exit_state_mismatches == 0, "the sequencer state agrees with the model's");
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
 // DISPATCH
 
 task automatic run_seq_exit_test(string name, output bit found);
@@ -440,6 +603,8 @@ task automatic run_seq_exit_test(string name, output bit found);
   case (name)
     "seq_exits_sr": test_seq_exits(VARIANT_SR);
     "seq_exits_lr": test_seq_exits(VARIANT_LR);
+    "seq_track_tie_sr": test_seq_track_tie(VARIANT_SR);
+    "seq_track_tie_lr": test_seq_track_tie(VARIANT_LR);
     default: found = 1'b0;
   endcase
 endtask
