@@ -671,6 +671,184 @@ task automatic test_mon_irq(variant_e variant);
   expect_that(model_mismatches == 0, "reference model agrees on every cycle");
 endtask
 
+// PRBS EVENT AFTER A W1C WITH PCLK STOPPED
+
+localparam int W1C_DELAYS[6] = '{2, 5, 7, 12, 26, 47};  // DSP edges from the W1C to the event
+localparam int W1C_ERROR_BITS = 16;  // both bits of eight lanes
+localparam int W1C_MIN_AHEAD = 2;  // blocks between the injection and the transmitter
+localparam int W1C_RESTART = 60;  // DSP edges from the W1C edge to the pclk restart
+localparam int W1C_FIRST_READ = 60;  // pclk edges after the restart
+localparam int W1C_LAST_READ = 460;
+localparam int W1C_ACCESS_EDGES = 3;  // pclk edges from a BFM call to its access phase
+localparam realtime APB_PERIOD = 2 * APB_HALF;
+
+realtime w1c_pclk_rise = 0.0;
+longint w1c_offset = 0;  // from the model's edge numbers to rising edges
+
+// Rising clk_dsp edges up to a time, the first being half a period after time 0
+function automatic longint dsp_rises_until(realtime at);
+  longint at_ps = longint'(at * 1000.0);
+  longint half_ps = longint'(DSP_HALF * 1000.0);
+  return (at_ps + half_ps) / (2 * half_ps);
+endfunction
+
+// One error block, injected on a rising edge; returns the edge of the model's PRBS event
+task automatic w1c_error_block(int ahead, output longint event_edge);
+  /*verilator no_inline_task*/
+  int events = model.mon.prbs_events.size();
+  int waited = 0;
+  inject_block(block_start(ahead), W1C_ERROR_BITS);
+  while (model.mon.prbs_events.size() == events && waited < 4000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  expect_that(model.mon.prbs_events.size() == events + 1, $sformatf(
+              "one PRBS event from the error block, %0d seen", model.mon.prbs_events.size() - events
+              ));
+  event_edge = (model.mon.prbs_events.size() > events) ?
+      model.mon.prbs_events[events] + w1c_offset : -1;
+endtask
+
+// IRQ_STATUS and irq after the second event; returns the status
+task automatic w1c_check(int delay, string when, output logic [31:0] status);
+  /*verilator no_inline_task*/
+  reg_read(REG_IRQ_STATUS, status);
+  if ($isunknown(status[6:0]) || $isunknown(irq))
+    fail($sformatf("d %0d, %s: IRQ_STATUS 0x%02h, irq %b", delay, when, status[6:0], irq));
+  else if (status[6:0] & ~7'(1 << EV_PRBS))
+    fail($sformatf("d %0d, %s: IRQ_STATUS 0x%02h has bits other than PRBS", delay, when,
+                   status[6:0]));
+  else if (delay > stg_reg_words_pkg::IRQ_CLEAR_FREE_EDGES && !(status[EV_PRBS] && irq === 1'b1))
+    fail($sformatf("d %0d, %s: PRBS event lost, IRQ_STATUS 0x%02h, irq %b", delay, when,
+                   status[6:0], irq));
+  else if (irq !== status[EV_PRBS])
+    fail($sformatf("d %0d, %s: irq %b with IRQ_STATUS 0x%02h", delay, when, irq, status[6:0]));
+endtask
+
+// A PRBS event sets the bit, the W1C clears it and pclk stops after that access. A second error
+// block raises the event again the given DSP edges after the W1C edge, and pclk returns later.
+task automatic w1c_round(int delay, int latency, output int seen_delay, output bit kept);
+  /*verilator no_inline_task*/
+  logic [31:0] status;
+  logic [31:0] last;
+  logic        slverr;
+  longint      first_edge;
+  longint      event_edge;
+  int          events;
+  longint      write_edge;
+  longint      start_edge;
+  realtime     write_time;
+  realtime     call_time;
+  int          ahead;
+  int          restart;
+
+  // First event
+  irq_status(status);
+  expect_that(status[6:0] == 0, $sformatf("d %0d: IRQ_STATUS 0x%02h before the round", delay,
+                                          status[6:0]));
+  wait_cycles(1);
+  w1c_error_block(4, first_edge);
+  wait_pclk(20);
+  irq_status(status);
+  expect_that(status[6:0] == 7'(1 << EV_PRBS) && irq === 1'b1, $sformatf(
+              "d %0d: first event gives IRQ_STATUS 0x%02h, irq %b", delay, status[6:0], irq));
+
+  // The W1C call that follows a pclk edge has its access phase three edges later, so the second
+  // block is placed ahead of the transmitter to be checked delay edges after that
+  wait_cycles(1);
+  start_edge = dsp_rises_until($realtime);
+  call_time = w1c_pclk_rise;
+  do begin
+    call_time += APB_PERIOD;
+    write_time = call_time + W1C_ACCESS_EDGES * APB_PERIOD;
+    ahead = int'(dsp_rises_until(write_time) + longint'(delay) - start_edge - longint'(latency));
+  end while (ahead < W1C_MIN_AHEAD);
+  events = model.mon.prbs_events.size();
+  inject_block(block_start(ahead), W1C_ERROR_BITS);
+  while ($realtime < call_time - 0.001) @(apb.cb);
+  apb.write(REG_IRQ_STATUS, 32'(1 << EV_PRBS), 4'hf, slverr);
+  pclk_run = 1'b0;
+  expect_that(!slverr && $realtime > write_time - 0.001 && $realtime < write_time + 0.001,
+              $sformatf("W1C access phase at %0t, %0t planned, PSLVERR %b", $realtime, write_time,
+                        slverr));
+  write_edge = dsp_rises_until($realtime);
+
+  // pclk returns, then two reads that must agree
+  while (dsp_rises_until($realtime) < write_edge + W1C_RESTART) wait_cycles(1);
+  pclk_run = 1'b1;
+  restart  = apb_edges;
+  while (apb_edges < restart + W1C_FIRST_READ) @(apb.cb);
+  expect_that(model.mon.prbs_events.size() == events + 1, $sformatf(
+              "d %0d: one PRBS event from the second block, %0d seen", delay,
+              model.mon.prbs_events.size() - events));
+  event_edge = (model.mon.prbs_events.size() > events) ?
+      model.mon.prbs_events[events] + w1c_offset : -1;
+  seen_delay = int'(event_edge - write_edge);
+  w1c_check(seen_delay, "first read", status);
+  while (apb_edges < restart + W1C_LAST_READ) @(apb.cb);
+  w1c_check(seen_delay, "second read", last);
+  expect_that(last[6:0] == status[6:0], $sformatf(
+              "d %0d: IRQ_STATUS 0x%02h, then 0x%02h with no event or W1C", seen_delay,
+              status[6:0], last[6:0]));
+  kept = last[EV_PRBS];
+  $display("W1C round: second event %0d DSP edges after the W1C (%0d planned), %s", seen_delay,
+           delay, kept ? "kept" : "lost");
+
+  // Back to a clean state
+  if (kept) irq_clear(32'(1 << EV_PRBS));
+  wait_pclk(20);
+endtask
+
+task automatic test_mon_irq_w1c_pclk_stop(variant_e variant);
+  /*verilator no_inline_task*/
+  logic  [31:0] word;
+  longint       inject_edge;
+  longint       event_edge;
+  int           latency;
+  int           seen_delay;
+  bit           kept;
+  string        lost = "";
+  if (!needs(variant)) return;
+  watchdog_limit = 40000;
+  mon_link(PATTERN_PRBS31, 1'b0, mon_word(2, 1'b1, 1'b0, 10));
+  fork
+    forever begin
+      @(posedge pclk);
+      w1c_pclk_rise = $realtime;
+    end
+  join_none
+  sink.armed = 1'b1;
+  run_blocks(200);
+  snapshot();
+  reg_read(REG_SNAP_SET, word);
+  expect_that(word[SNAP_SYNC_BIT] && model.mon.prbs_sync, "PRBS checker in sync");
+  reg_write(REG_IRQ_ENABLE, 32'(1 << EV_PRBS));
+  irq_clear(32'h7f);
+  wait_pclk(20);
+
+  // Edges from an injection made on a rising edge to the model's event
+  wait_cycles(1);
+  inject_edge = dsp_rises_until($realtime);
+  w1c_offset  = inject_edge - (model.index - 1);
+  w1c_error_block(4, event_edge);
+  latency = int'(event_edge - inject_edge) - 4;
+  $display("W1C: the PRBS event is raised %0d edges after the injection of a block 4 ahead",
+           latency + 4);
+  wait_pclk(20);
+  irq_clear(32'(1 << EV_PRBS));
+  wait_pclk(20);
+
+  foreach (W1C_DELAYS[round]) begin
+    w1c_round(W1C_DELAYS[round], latency, seen_delay, kept);
+    expect_that(seen_delay == W1C_DELAYS[round], $sformatf(
+                "second event %0d edges after the W1C, %0d planned", seen_delay,
+                W1C_DELAYS[round]));
+    if (!kept) lost = {lost, $sformatf(" %0d", seen_delay)};
+  end
+  $display("W1C with pclk stopped: PRBS event lost at d =%s", (lost == "") ? " none" : lost);
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
 // RESETS WHILE THE MONITORS COUNT
 
 typedef enum {
@@ -842,6 +1020,8 @@ task automatic run_mon_test(string name, output bit found);
     "mon_snr_lr": test_mon_snr(VARIANT_LR);
     "mon_irq_sr": test_mon_irq(VARIANT_SR);
     "mon_irq_lr": test_mon_irq(VARIANT_LR);
+    "mon_irq_w1c_pclk_stop_sr": test_mon_irq_w1c_pclk_stop(VARIANT_SR);
+    "mon_irq_w1c_pclk_stop_lr": test_mon_irq_w1c_pclk_stop(VARIANT_LR);
     "mon_reset_sr": test_mon_reset(VARIANT_SR);
     "mon_reset_lr": test_mon_reset(VARIANT_LR);
     default: found = 1'b0;
