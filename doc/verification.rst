@@ -361,6 +361,10 @@ Corner cases
        and REACQUIRE
      - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr`` (no MLSE)
      - ``c_seq_<from>_to_<to>`` of these exits
+   * - TRACK's commit done on the edge at which its timer expires, with t_track swept from
+       three edges below that tie to one above it, after a bring-up that sets SNAP_BRINGUP
+     - ``lr32_seq_track_tie_lr``, ``sr32_seq_track_tie_sr``
+     - 
    * - a software commit written in WAIT_SIGNAL that waits through the whole first bring-up,
        and commits of every kind in FAIL
      - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
@@ -378,6 +382,13 @@ Corner cases
        ``sr160_inservice_pclk_sr``, ``lr160_inservice_pclk_lr``
      - ``c_commit_flip_pclk_stopped``, ``c_commit_done_pclk_stopped``,
        ``c_commit_seq_done_pclk_stopped``
+   * - an event raised again 1 to 47 DSP edges after the edge of its W1C, with ``pclk``
+       stopped after that access and with ``pclk`` at a sixteenth of ``clk_dsp``. An event
+       within four edges of the W1C edge (``IRQ_CLEAR_FREE_EDGES``) may be lost, and every
+       later one must set its bit and ``irq``
+     - ``ctl_*_w1c_pclk_stop``, ``ctl_*_w1c_pclk_run_pclk_div16``,
+       ``*32_mon_irq_w1c_pclk_stop_*``
+     - ``c_irq_set_wins_clear``
    * - each reset alone in mid-traffic, with an access in the first cycle after it
      - ``sr32_reset_apb_sr``, ``sr32_reset_dsp_sr``, ``lr32_reset_apb_lr``,
        ``lr32_reset_dsp_lr``, ``*32_mon_reset_*``, ``*160_seq_reset_*``,
@@ -465,7 +476,8 @@ Features
      - the answers of the control-bench model; ``a_snapshot_kept``, ``a_hist_data_kept``,
        ``a_refused_snapshot``, ``a_refused_hist``
    * - interrupts and events across a stopped ``pclk``
-     - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``*32_mon_irq_*``
+     - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``ctl_*_w1c_pclk_*``,
+       ``*32_mon_irq_*``
      - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``
    * - commands and snapshot
      - ``ctl_*_cmd``, ``ctl_*_snapshot``
@@ -562,6 +574,13 @@ own.
    * - 
      - ``c_commit_flip_pclk_stopped``, ``c_commit_done_pclk_stopped``,
        ``c_commit_seq_done_pclk_stopped``
+   * - an event raised again 1 to 47 DSP edges after the edge of its W1C, with ``pclk``
+       stopped after that access and with ``pclk`` at a sixteenth of ``clk_dsp``. An event
+       within four edges of the W1C edge (``IRQ_CLEAR_FREE_EDGES``) may be lost, and every
+       later one must set its bit and ``irq``
+     - ``ctl_*_w1c_pclk_stop``, ``ctl_*_w1c_pclk_run_pclk_div16``,
+       ``*32_mon_irq_w1c_pclk_stop_*``
+     - ``c_irq_set_wins_clear``
      - a software commit flips or ends, or a sequencer commit ends, with no ``pclk`` edge
        for 8 DSP cycles
    * - 
