@@ -157,7 +157,8 @@ Targets
        slip, and the error rate returns to the steady state
      - gain settled within 1,024 cycles; errors at most 1.25 times the steady state
      - ``lr160_agc_step_up``, ``lr160_agc_step_down``, ``sr160_agc_step_up``,
-       ``sr160_agc_step_down``; in the clock-recovery testbench ``cdr_lr160_level_step`` and
+       ``sr160_agc_step_down``, ``sr160_agc_step_up_seed2``, ``lr16_agc_step_up``,
+       ``lr16_agc_step_down``; in the clock-recovery testbench ``cdr_lr160_level_step`` and
        ``cdr_sr160_level_step`` (+2 and -2 dB with the AGC, no slip counted, lock on every
        cycle, no sink slip)
      - ``a_slip_classified`` (``stg_cdr_chk``, the checker's own run classifier)
@@ -166,7 +167,8 @@ The level step tests bring the link up by the sequencer from the nominal preset 
 with 0.1 UI of sinusoidal jitter, with the configuration of the bring-up tests (AGC on with the
 target of the nominal channel, adaptation with its reset steps). In TRACK they switch on the
 noise of the list's ``+noise_rms``, chosen for a symbol error rate near 1e-3, and after 4,096
-cycles count the errors of 8,192 cycles as the steady state. The line level then steps, and
+cycles count the errors of 8,192 cycles as the steady state. At 16 lanes the noise is 3.6 codes
+rms (a rate near 5e-3), so that the steady-state window still holds its 500 errors. The line level then steps, and
 the check is as follows.
 
 * The first ``vga_code`` change after the step goes in the direction that restores the level,
