@@ -157,7 +157,8 @@ Targets
        slip, and the error rate returns to the steady state
      - gain settled within 1,024 cycles; errors at most 1.25 times the steady state
      - ``lr160_agc_step_up``, ``lr160_agc_step_down``, ``sr160_agc_step_up``,
-       ``sr160_agc_step_down``; in the clock-recovery testbench ``cdr_lr160_level_step`` and
+       ``sr160_agc_step_down``, ``sr160_agc_step_up_seed2``, ``lr16_agc_step_up``,
+       ``lr16_agc_step_down``; in the clock-recovery testbench ``cdr_lr160_level_step`` and
        ``cdr_sr160_level_step`` (+2 and -2 dB with the AGC, no slip counted, lock on every
        cycle, no sink slip)
      - ``a_slip_classified`` (``stg_cdr_chk``, the checker's own run classifier)
@@ -166,7 +167,8 @@ The level step tests bring the link up by the sequencer from the nominal preset 
 with 0.1 UI of sinusoidal jitter, with the configuration of the bring-up tests (AGC on with the
 target of the nominal channel, adaptation with its reset steps). In TRACK they switch on the
 noise of the list's ``+noise_rms``, chosen for a symbol error rate near 1e-3, and after 4,096
-cycles count the errors of 8,192 cycles as the steady state. The line level then steps, and
+cycles count the errors of 8,192 cycles as the steady state. At 16 lanes the noise is 3.6 codes
+rms (a rate near 5e-3), so that the steady-state window still holds its 500 errors. The line level then steps, and
 the check is as follows.
 
 * The first ``vga_code`` change after the step goes in the direction that restores the level,
@@ -366,6 +368,10 @@ Corner cases
        and REACQUIRE
      - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr`` (no MLSE)
      - ``c_seq_<from>_to_<to>`` of these exits
+   * - TRACK's commit done on the edge at which its timer expires, with t_track swept from
+       three edges below that tie to one above it, after a bring-up that sets SNAP_BRINGUP
+     - ``lr32_seq_track_tie_lr``, ``sr32_seq_track_tie_sr``
+     - 
    * - a software commit written in WAIT_SIGNAL that waits through the whole first bring-up,
        and commits of every kind in FAIL
      - ``lr32_seq_exits_lr``, ``sr32_seq_exits_sr``
@@ -383,6 +389,13 @@ Corner cases
        ``sr160_inservice_pclk_sr``, ``lr160_inservice_pclk_lr``
      - ``c_commit_flip_pclk_stopped``, ``c_commit_done_pclk_stopped``,
        ``c_commit_seq_done_pclk_stopped``
+   * - an event raised again 1 to 47 DSP edges after the edge of its W1C, with ``pclk``
+       stopped after that access and with ``pclk`` at a sixteenth of ``clk_dsp``. An event
+       within four edges of the W1C edge (``IRQ_CLEAR_FREE_EDGES``) may be lost, and every
+       later one must set its bit and ``irq``
+     - ``ctl_*_w1c_pclk_stop``, ``ctl_*_w1c_pclk_run_pclk_div16``,
+       ``*32_mon_irq_w1c_pclk_stop_*``
+     - ``c_irq_set_wins_clear``
    * - each reset alone in mid-traffic, with an access in the first cycle after it
      - ``sr32_reset_apb_sr``, ``sr32_reset_dsp_sr``, ``lr32_reset_apb_lr``,
        ``lr32_reset_dsp_lr``, ``*32_mon_reset_*``, ``*160_seq_reset_*``,
@@ -473,7 +486,7 @@ Features
    * - interrupts and events across a stopped ``pclk``; an event raised 1 to 47 DSP cycles
        after a W1C while ``pclk`` is stopped or at a sixteenth of ``clk_dsp``
      - ``ctl_*_irq_set_clear``, ``ctl_*_pclk_stop_events``, ``ctl_*_pclk_stop_clear*``,
-       ``*32_mon_irq_*``
+       ``ctl_*_w1c_pclk_*``, ``*32_mon_irq_*``
      - ``c_irq_<source>_set``, ``c_irq_<source>_clear``, ``c_irq_set_wins_clear``,
        ``a_clear_launch``, ``a_clear_edge`` (formal ``cdc``)
    * - commands and snapshot
@@ -571,6 +584,13 @@ own.
    * - 
      - ``c_commit_flip_pclk_stopped``, ``c_commit_done_pclk_stopped``,
        ``c_commit_seq_done_pclk_stopped``
+   * - an event raised again 1 to 47 DSP edges after the edge of its W1C, with ``pclk``
+       stopped after that access and with ``pclk`` at a sixteenth of ``clk_dsp``. An event
+       within four edges of the W1C edge (``IRQ_CLEAR_FREE_EDGES``) may be lost, and every
+       later one must set its bit and ``irq``
+     - ``ctl_*_w1c_pclk_stop``, ``ctl_*_w1c_pclk_run_pclk_div16``,
+       ``*32_mon_irq_w1c_pclk_stop_*``
+     - ``c_irq_set_wins_clear``
      - a software commit flips or ends, or a sequencer commit ends, with no ``pclk`` edge
        for 8 DSP cycles
    * - 
