@@ -80,6 +80,11 @@ module stg_prbs_chk
       checked, 2
   ));
 
+  a_reset_clears_count :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) past_known && !$past(
+      rst_dsp_n
+  ) |-> !counted);
+
   a_event :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     error_event == (counted && block_errors != 0));
