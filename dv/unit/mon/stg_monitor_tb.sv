@@ -220,14 +220,18 @@ module stg_monitor_tb;
         model_block_errors[cycle-1] > 0;
   endfunction
 
-  // A reset edge drops the block it samples and the two blocks in the pipeline
-  function automatic void model_prbs_reset();
+  function automatic void model_prbs_clear();
     model_sync = 0;
     model_generator = '0;
     model_previous = '0;
     model_previous_valid = 0;
     model_errors = 0;
     model_bits = 0;
+  endfunction
+
+  // A reset edge drops the block it samples and the two blocks in the pipeline
+  function automatic void model_prbs_reset();
+    model_prbs_clear();
     model_block_errors[cycle] = -1;
     model_block_errors[cycle-1] = -1;
 
@@ -895,12 +899,7 @@ module stg_monitor_tb;
     sets.set1 = set_default(VARIANT);
     sets.work_tag = 1'b0;
     apply_ctrl();
-    model_sync = 0;
-    model_generator = '0;
-    model_previous = '0;
-    model_previous_valid = 0;
-    model_errors = 0;
-    model_bits = 0;
+    model_prbs_clear();
     model_poly = 2;
     hist_counting = 0;
     slice_now = 0;
