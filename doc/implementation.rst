@@ -128,7 +128,8 @@ model in ``dv/gate``.
 
 * Icarus runs the whole netlist of each variant with the platform's cell models, whose
   flops power up unknown, and checks the control outputs after reset. The LR run passed on
-  this tree in 4.1 minutes on a loaded machine, at 7.5 GB.
+  the tree before the event clear and sequencer tie repairs in 4.1 minutes on a loaded
+  machine, at 7.5 GB.
 * Verilator has no UDPs, so for PRBS31 the cells are modelled from the functions of their
   Liberty views, and the SR top-level testbench runs ``sr_prbs31`` on the netlist with its
   reference model. The bench takes about 9 minutes and 4.3 GB to Verilate and 28 minutes to
@@ -156,8 +157,8 @@ We measured the alternatives on this netlist (2.37 million gates and flops once 
 * Verilator took 3.3 minutes on the loaded machine to build one FFE lane (46,000 gates) on
   its own, into 14 MB of C++, so no Verilator replay was built.
 
-``make gate-replay-lr`` passed on this tree from a clean clone, on four cores shared with
-two layout runs: 1,401 cycles replayed, 1,399 checked against the recorded model outputs,
+``make gate-replay-lr`` passed on the tree before the event clear and sequencer tie repairs,
+from a clean clone, on four cores shared with two layout runs: 1,401 cycles replayed, 1,399 checked against the recorded model outputs,
 1,326 valid blocks of which 1,130 with the MLSE on, and no mismatch.
 
 .. csv-table:: LR replay steps
