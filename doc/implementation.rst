@@ -108,10 +108,10 @@ The layout table of the README holds the units routed on this tree. The decode u
 FFE lanes, the monitors and the MLSE decision unit and metric chunk were routed with no DRC
 violation and positive slack on earlier trees, before the port delays were taken from the
 unit's own clock, and were not laid out again. Under the clock-referenced delays the
-register file leaves clock tree synthesis with no hold violation, where the ideal edge had
-left 4,554 endpoints that the hold repair could not fix within the flow's buffer limit, but
-its layout was not completed. The LR adaptation, routed under the ideal edge, retimes at
--26.4 ps of WC setup under the new delays.
+register file needs 34 hold buffers after clock tree synthesis, where the ideal edge had
+left 4,554 endpoints that the hold repair could not fix within the flow's buffer limit, and
+it routes with ``pclk`` at the DSP period. The LR adaptation, routed under the ideal edge,
+retimes at -26.4 ps of WC setup under the new delays.
 
 The sequencer's end of ``sw_abort`` was timed on its synthesized netlist only, at +203 ps
 of slow-corner setup slack (OpenSTA with ``syn/sta.tcl``). Each trim part synthesizes to
