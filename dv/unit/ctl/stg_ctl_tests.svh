@@ -682,13 +682,13 @@ task automatic test_irq_set_clear();
 endtask
 
 // EVENT AFTER A W1C, PCLK STOPPED OR SLOW
-// The clear acts on the fifth DSP edge after the write edge (the sixth when the first
-// synchronizer stage misses), so an event sampled on edge 6 or later must be seen and one
-// sampled on edge 4 or earlier must be cleared.
+// The clear acts on the last edge of the free span of the specification, or one edge later when
+// the first synchronizer stage misses, so an event sampled after the span must be seen and one
+// sampled before its last edge must be cleared.
 task automatic test_pclk_stop_clear();
   /*verilator no_inline_task*/
-  localparam int unsigned FIRST_KEPT = 6;
-  localparam int unsigned LAST_CLEARED = 4;
+  localparam int FIRST_KEPT = IRQ_CLEAR_FREE_EDGES + 1;
+  localparam int LAST_CLEARED = IRQ_CLEAR_FREE_EDGES - 1;
   localparam int unsigned RESTART_CYCLES = 60;
   localparam logic [EVENTS-1:0] PRBS_BIT = EVENTS'(1 << EV_PRBS);
   word_t data;
