@@ -898,9 +898,10 @@ block, or level index 0 when the previous FFE block was invalid. The unit also p
 
    e_k    = sat8(y_k - r(d_{k-1}, d_k))
    flag_k = (min over t of |y_k - th(d_{k-1}, t)|) < slicer_margin
+   rail_k = y_k is -128 or 127
 
-The slicer reads COEF when the block enters it; the clock recovery reads GEAR and CTRL at
-its third stage, with the detector sum. In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
+The slicer reads COEF when the block enters it; the clock recovery reads the feedback tap
+at its detector input and GEAR and CTRL at its third stage, with the detector sum. In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
 engine and the data path when the MLSE is off; ``flag_k`` is then the reliability flag.
 The hardware composes per-lane maps from the previous decision to the current one with a
 parallel prefix, so the only loop across cycles is one 4:1 select.
@@ -1039,17 +1040,32 @@ Clock recovery
 Detector
 ~~~~~~~~
 
-For each slicer block, with decisions d and errors e:
+For each slicer block, with decisions d, errors e and rail flags of the slicer:
 
 .. code-block:: text
 
-   pd_k   = e_k * a(d_{k-1}) - e_{k-1} * a(d_k)       k = 1 .. LANES-1
-   pd_sum = sum of pd_k                               20 bits signed
+   v_k    = 0 if rail_k or rail_{k-1}, else 1
+   pd_k   = v_k * (e_k * a(d_{k-1}) - e_{k-1} * a(d_k))        k = 2 .. LANES-1
+   q_k    = v_k * (e_k * a(d_{k-2}) - e_{k-1} * a(d_{k-1}))    k = 2 .. LANES-1
+   pd_sum = sum of pd_k + ((h * sum of q_k + 64) >>> 7)        20 bits signed
    c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
-Lane 0 is left out of ``pd_sum``, so the detector needs nothing from the previous block.
-``c`` is the closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other
-clock-recovery field come from the set named by the block's tag.
+Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
+``h`` is the feedback tap of the set named by the block's tag, read on the cycle the block
+is at the detector input, two cycles before it is at the loop filter input. ``c`` is the
+closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other clock-recovery
+field come from the set named by the block's tag.
+
+The second sum makes the detector blind to the scale of the signal against the references.
+With ``r_k = r(d_{k-1}, d_k)`` and levels close to ``lambda * a(d)``, ``pd_k + (h / 128) *
+q_k`` is ``1 / lambda`` times ``e_k * r_{k-1} - e_{k-1} * r_k``, and when the signal is
+``g`` times the references the errors ``(g - 1) * r_k`` cancel in it on every lane. The
+first sum alone would carry ``5 * (g - 1) * lambda * h / 128`` a lane, -12.3 at -2 dB with
+the LR reset values (about -1,960 at 160 lanes), and the loop would move its sampling point
+until the S-curve cancelled that. A sample at the rail breaks the cancellation, so its terms
+are left out. The zero at the eye stays where it was with matched levels, and in LR the
+slope of the detector there rises by about 14 percent. Wrong decisions still bias the
+detector, by about a fifth of the uncorrected bias at -2 dB in LR.
 
 A block captured on input edge n is at the loop filter input on the cycle that ends with
 edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
