@@ -900,8 +900,8 @@ block, or level index 0 when the previous FFE block was invalid. The unit also p
    flag_k = (min over t of |y_k - th(d_{k-1}, t)|) < slicer_margin
    rail_k = y_k is -128 or 127
 
-The slicer reads COEF when the block enters it; the clock recovery reads the feedback tap
-at its detector input and GEAR and CTRL at its third stage, with the detector sum. In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
+The slicer reads COEF when the block enters it and passes the feedback tap it used on with
+the block; the clock recovery reads GEAR and CTRL at its third stage, with the detector sum. In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
 engine and the data path when the MLSE is off; ``flag_k`` is then the reliability flag.
 The hardware composes per-lane maps from the previous decision to the current one with a
 parallel prefix, so the only loop across cycles is one 4:1 select.
@@ -1051,8 +1051,8 @@ For each slicer block, with decisions d, errors e and rail flags of the slicer:
    c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
 Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
-``h`` is the feedback tap of the set named by the block's tag, read on the cycle the block
-is at the detector input, two cycles before it is at the loop filter input. ``c`` is the
+``h`` is the feedback tap that the slicer used for the block, which an adaptation update
+may have changed in the set since. ``c`` is the
 closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other clock-recovery
 field come from the set named by the block's tag.
 
