@@ -634,3 +634,56 @@ any of them.
    "ED-8", "high", "At 32 lanes in SR the late push of one UI in the tracking gear entered with
    429 against ``T`` = 434, so the real slip was missed and lock held.", "Revision
    withdrawn.", "``cdr_sr32_slip``"
+
+Review of the scale-normalised detector
+---------------------------------------
+
+The revision adds to the detector a second sum, weighted by the feedback tap, so that a
+signal whose scale differs from the references (a line level step before the AGC has
+followed) no longer moves the detector's zero. Without it a -2 dB step biases the LR
+detector by about -1,960 a block at 160 lanes and the loop walks a UI. One reviewer who had
+no part in the revision worked the cases below with a model of the slicer and a sinc pulse,
+and the revision went to RTL with these fixes.
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "SN-1", "high", "At +2 dB the outer LR reference of 108 becomes 136 and the FFE output clips
+   at 127, so the error is no longer a scale of the reference. The normalised sum then carries
+   -1.5 a lane against +12.3 before, and in SR with a feedback tap of 16 and 32 it carries
+   -2.8 and -6.8 against +2.0 and +1.0, worse than before.", "The slicer flags a sample at
+   -128 or 127, and both terms of a lane whose sample or previous sample is flagged are left
+   out. In the reviewer's model the residue falls to -0.03 (LR) and -0.12 and -0.01 (SR)
+   a lane.", "``ref_selftest`` (``pd_hand``), ``*160_agc_step_up``, ``cdr_*160_level_step``"
+   "SN-2", "medium", "The added sum is not zero away from the eye (-5.0 against -2.9 a lane at
+   -0.3 UI in the sinc model), so the zeros of the S-curve move, and the LR false zeros, where
+   ``|pd_sum|`` stays below 45, may move or vanish. The escape tests start on those zeros.",
+   "``make sweep`` was run again and the table of zeros and the start codes follow it.",
+   "``make sweep``, ``cdr_*_escape``"
+   "SN-3", "low", "The first sum started at lane 1, where the second has no term without the
+   previous block's last decision, so lane 1 kept its full scale bias (-12.3 at -2 dB).",
+   "Both sums start at lane 2.", "``ref_selftest`` (``pd_hand``, exact scale with a random
+   carry)"
+   "SN-4", "low", "The tap read from the set at the detector input can differ from the one the
+   slicer used, because adaptation updates the set in place in between (up to three visits,
+   48 LSB at ``mu_fb`` 0).", "The slicer passes the tap it used on with the block.",
+   "top-level model comparison on every cycle"
+   "SN-5", "low", "In LR the slope of the detector at the eye rises by about 14 percent, so
+   the loop gains are not unchanged as the revision stated.", "Stated in the specification.
+   The tracking jitter and noise tests run at the new slope.", "``*160_cdr_noise_track_*``,
+   ``cdr_*160_track_jitter``"
+   "SN-6", "low", "The revision gave +15.2 a lane at +2 dB. The formula gives +15.5, and with the
+   clip the bias before the revision is about +12.3.", "The specification gives the -2 dB
+   figure only.", "none"
+   "SN-7", "medium", "Wrong decisions at -2 dB in LR (3.2 and 4.7 percent of the slicer's at 2
+   and 3 codes rms) leave a residue of +1.6 to +2.1 a lane, about a fifth of the bias before
+   and of the other sign, and levels away from linear leave +2.4 to +2.9.", "None in the
+   detector. The level step tests measure what it leaves.", "``*160_agc_step_*``,
+   ``*16_agc_step_*``"
+
+The reviewer recomputed and found to hold: the bias of ``5 * (g - 1) * lambda * h / 128`` a
+lane (-12.3 at -2 dB, -1,962 at 160 lanes), the exact cancellation of the two sums on every
+lane with linear levels and correct decisions, the zero ``H_1 - H_{-1} = (h / 128) * (H_0 -
+H_2)``, a detector noise 1.25 times in variance in LR, and the range of ``pd_sum`` (at most
+243,456 at 160 lanes, within 20 bits).
