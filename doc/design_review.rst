@@ -672,7 +672,7 @@ and the revision went to RTL with these fixes.
    "SN-5", "low", "In LR the slope of the detector at the eye rises by about 14 percent, so
    the loop gains are not unchanged as the revision stated.", "Stated in the specification.
    The tracking jitter and noise tests run at the new slope.", "``*160_cdr_noise_track_*``,
-   ``cdr_*160_track_jitter``"
+   ``cdr_*160_track_jitter_*``"
    "SN-6", "low", "The revision gave +15.2 a lane at +2 dB. The formula gives +15.5, and with the
    clip the bias before the revision is about +12.3.", "The specification gives the -2 dB
    figure only.", "none"
