@@ -1051,6 +1051,8 @@ For each slicer block, with decisions d, errors e and rail flags of the slicer:
    c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
 Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
+The rail flags act on the two sums alone, and the closed count, the adaptation and the
+monitors use the errors of every lane.
 ``h`` is the feedback tap that the slicer used for the block, which an adaptation update
 may have changed in the set since. ``c`` is the
 closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other clock-recovery
