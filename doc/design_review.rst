@@ -687,3 +687,33 @@ lane (-12.3 at -2 dB, -1,962 at 160 lanes), the exact cancellation of the two su
 lane with linear levels and correct decisions, the zero ``H_1 - H_{-1} = (h / 128) * (H_0 -
 H_2)``, a detector noise 1.25 times in variance in LR, and the range of ``pd_sum`` (at most
 243,456 at 160 lanes, within 20 bits).
+
+Review of the eye hold during an AGC follow
+-------------------------------------------
+
+With the detector unbiased, a level step in TRACK still closes the eye by the closed count
+alone (the outer levels lie 15 to 25 codes off their references at ±2 dB), and the closed
+run is then judged on two sides that are the signs of noise, so about half the steps count
+a slip and lock falls. The proposal cleared the run classifier's exit side and masked the
+closed count into the lock window while the AGC follows in TRACK. One reviewer who had no
+part in it worked the cases below, and the proposal was not built.
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "AF-1", "high", "A follow starts on any step in TRACK, and the idle step needs only the
+   cycle mean below ``agc_target - agc_deadband``. The mean over the UI lies 0.3 to 0.9 dB
+   below the eye, and a closed eye starves the gate (16 of 214 closed blocks had ``c`` below
+   4 in the unit-bench trace), so a loop slipping or parked on a false zero for four cycle
+   windows starts a follow by itself. Slips are then forgotten and the closed count masked
+   for about 1,300 blocks, and lock is held on a closed eye, which DR-14 forbids.", "Not
+   built. A phase odometer over the follow and a bound on the masked blocks were proposed
+   and not designed.", "none"
+   "AF-2", "high", "A CTRL commit of ``agc_en`` 0, or ``agc_ungated`` 1, during a follow keeps
+   ``converging`` set for the rest of TRACK, so the hold never ends.", "Not built.", "none"
+   "AF-3", "low", "The registered follow state is still 1 on the first cycle after TRACK.",
+   "Not built.", "none"
+   "AF-4", "medium", "With 128-block lock windows the windows that end before the first
+   follow step still read the eye closed (13 to 47 percent of window phases at +2 dB, and
+   both windows before the idle step at -2 dB).", "Not built.", "none"
