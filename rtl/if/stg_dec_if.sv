@@ -1,4 +1,4 @@
-// Decision bundle of the slicer: tentative decisions, errors and margin flags per lane.
+// Decision bundle of the slicer: tentative decisions, errors, margin flags and rail flags per lane.
 interface stg_dec_if #(
     parameter int unsigned LANES = 160
 );
@@ -9,7 +9,8 @@ interface stg_dec_if #(
   sym_t [LANES-1:0] sym;  // level index 0..3
   err_t [LANES-1:0] err;  // y - r(previous, current), saturated
   logic [LANES-1:0] flag;  // distance to the nearest threshold below slicer_margin
+  logic [LANES-1:0] rail;  // FFE output at -128 or 127
 
-  modport src(output valid, output tag, output sym, output err, output flag);
-  modport dst(input valid, input tag, input sym, input err, input flag);
+  modport src(output valid, output tag, output sym, output err, output flag, output rail);
+  modport dst(input valid, input tag, input sym, input err, input flag, input rail);
 endinterface

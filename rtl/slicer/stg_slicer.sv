@@ -14,6 +14,8 @@ module stg_slicer
   localparam int unsigned STATES = 4;
   localparam int unsigned THRESHOLDS = STATES - 1;
   localparam int unsigned BOUND_W = REF_W + 1;
+  localparam y_t Y_MIN = {1'b1, {(Y_W - 1) {1'b0}}};
+  localparam y_t Y_MAX = {1'b0, {(Y_W - 1) {1'b1}}};
 
   typedef logic [STATES-1:0][THRESHOLDS-1:0][BOUND_W-1:0] bounds_t;
 
@@ -50,6 +52,7 @@ module stg_slicer
   sym_t [LANES-1:0][STATES-1:0] decision_2;
   err_t [LANES-1:0][STATES-1:0] error_2;
   logic [LANES-1:0][STATES-1:0] flag_2;
+  logic [LANES-1:0] rail_2;
 
   // Decision carry, one copy per group of lanes
   logic previous_valid;  // FFE block before the one in stage 2 was valid
@@ -157,6 +160,9 @@ module stg_slicer
     decision_2 <= prefix;
     error_2 <= carry_error;
     flag_2 <= carry_flag;
+    for (int k = 0; k < LANES; k++) begin
+      rail_2[k] <= (sample_1[k] == Y_MIN) || (sample_1[k] == Y_MAX);
+    end
   end
 
   // STAGE 3
@@ -189,6 +195,7 @@ module stg_slicer
       out_dec.sym[k]  <= decision_2[k][carry[k/GROUP_LANES]];
       out_dec.err[k]  <= error_2[k][carry[k/GROUP_LANES]];
       out_dec.flag[k] <= flag_2[k][carry[k/GROUP_LANES]];
+      out_dec.rail[k] <= rail_2[k];
     end
   end
 
