@@ -19,6 +19,7 @@ module stg_cdr
 );
 
   logic [ERR_W-1:0] eye_thr;
+  fb_t feedback;
   logic sum_valid;
   logic sum_tag;
   logic signed [PD_W-1:0] pd_sum;
@@ -39,7 +40,8 @@ module stg_cdr
   logic escape_tag;
 
   // DETECTOR
-  assign eye_thr = in_dec.tag ? sets.set1.ctrl.eye_thr : sets.set0.ctrl.eye_thr;
+  assign eye_thr  = in_dec.tag ? sets.set1.ctrl.eye_thr : sets.set0.ctrl.eye_thr;
+  assign feedback = in_dec.tag ? sets.set1.coef.feedback : sets.set0.coef.feedback;
 
   stg_cdr_pd #(
       .LANES(LANES)
@@ -48,6 +50,7 @@ module stg_cdr
       .rst_dsp_n(rst_dsp_n),
       .in_dec(in_dec),
       .eye_thr(eye_thr),
+      .feedback(feedback),
       .sum_valid(sum_valid),
       .sum_tag(sum_tag),
       .pd_sum(pd_sum),

@@ -1,4 +1,4 @@
-// Decision-directed phase detector with a two-stage registered adder tree.
+// Decision-directed phase detector with a level-scale correction and a registered adder tree.
 module stg_cdr_pd
   import stg_pkg::*;
 #(
@@ -8,35 +8,51 @@ module stg_cdr_pd
     input logic rst_dsp_n,
     stg_dec_if.dst in_dec,
     input logic [ERR_W-1:0] eye_thr,  // of the set of the block at the detector input
+    input fb_t feedback,  // of the set of the block at the detector input
     output logic sum_valid,
     output logic sum_tag,
     output logic signed [PD_W-1:0] pd_sum,  // stage 3 input, 0 for an invalid block
     output logic [EYE_COUNT_W-1:0] closed  // stage 3 input, lanes of 0 to 15 beyond eye_thr
 );
 
-  localparam int unsigned TERM_W = ERR_W + 3;  // |pd_k| <= 2 * 3 * 128
+  localparam int unsigned FIRST_LANE = 2;  // lanes 0 and 1 only start the sums
+  localparam int unsigned TERM_W = ERR_W + 3;  // |pd_k|, |q_k| <= 2 * 3 * 128
   localparam int unsigned GROUP = 16;  // lanes per first-stage sum
   localparam int unsigned FAN = 4;  // first-stage sums per second-stage sum
   localparam int unsigned GROUP_COUNT = LANES / GROUP;
   localparam int unsigned SECTION_COUNT = (GROUP_COUNT + FAN - 1) / FAN;
   localparam int unsigned GROUP_W = TERM_W + $clog2(GROUP);
   localparam int unsigned SECTION_W = GROUP_W + $clog2(FAN);
+  localparam int unsigned SCALE_W = GROUP_W + $clog2(GROUP_COUNT);  // sum of q over the block
+  localparam int unsigned PRODUCT_W = SCALE_W + FB_W;
+  localparam int unsigned CORRECTION_W = PRODUCT_W - FB_FRAC;
+  localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) <<< (FB_FRAC - 1);
 
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [GROUP_W-1:0] group_t;
   typedef logic signed [SECTION_W-1:0] section_t;
+  typedef logic signed [CORRECTION_W-1:0] correction_t;
 
+  logic [LANES-1:FIRST_LANE] used;  // neither sample of the lane pair at the rail
   term_t [LANES-1:0] term;
+  term_t [LANES-1:0] scale_term;
   group_t [GROUP_COUNT-1:0] group_sum;
+  group_t [GROUP_COUNT-1:0] scale_group_sum;
   section_t [SECTION_COUNT-1:0] section_sum;
+  logic signed [SCALE_W-1:0] scale_sum;
+  logic signed [PRODUCT_W-1:0] product;
+  correction_t correction;
   logic signed [PD_W-1:0] total;
 
   logic valid_1;
   logic tag_1;
+  fb_t feedback_1;
   group_t [GROUP_COUNT-1:0] group_sum_1;
+  group_t [GROUP_COUNT-1:0] scale_group_sum_1;
   logic valid_2;
   logic tag_2;
   section_t [SECTION_COUNT-1:0] section_sum_2;
+  correction_t correction_2;
 
   logic [EYE_LANES-1:0] beyond;
   logic [EYE_COUNT_W-1:0] count;
@@ -45,10 +61,20 @@ module stg_cdr_pd
 
   // DETECTOR TERMS
   always_comb begin
-    term[0] = '0;
-    for (int k = 1; k < LANES; k++) begin
+    for (int k = 0; k < FIRST_LANE; k++) begin
+      term[k] = '0;
+      scale_term[k] = '0;
+    end
+    for (int k = FIRST_LANE; k < LANES; k++) begin
+      used[k] = !(in_dec.rail[k] || in_dec.rail[k-1]);
       term[k] = term_t'(in_dec.err[k]) * term_t'(sym_value(in_dec.sym[k-1])) -
           term_t'(in_dec.err[k-1]) * term_t'(sym_value(in_dec.sym[k]));
+      scale_term[k] = term_t'(in_dec.err[k]) * term_t'(sym_value(in_dec.sym[k-2])) -
+          term_t'(in_dec.err[k-1]) * term_t'(sym_value(in_dec.sym[k-1]));
+      if (!used[k]) begin
+        term[k] = '0;
+        scale_term[k] = '0;
+      end
     end
   end
 
@@ -77,8 +103,10 @@ module stg_cdr_pd
   always_comb begin
     for (int g = 0; g < GROUP_COUNT; g++) begin
       group_sum[g] = '0;
+      scale_group_sum[g] = '0;
       for (int k = 0; k < GROUP; k++) begin
         group_sum[g] = group_sum[g] + group_t'(term[g*GROUP+k]);
+        scale_group_sum[g] = scale_group_sum[g] + group_t'(scale_term[g*GROUP+k]);
       end
     end
   end
@@ -95,6 +123,8 @@ module stg_cdr_pd
 
   always_ff @(posedge clk_dsp) begin
     group_sum_1 <= group_sum;
+    scale_group_sum_1 <= scale_group_sum;
+    feedback_1 <= feedback;
     closed_1 <= count;
   end
 
@@ -110,6 +140,17 @@ module stg_cdr_pd
     end
   end
 
+  always_comb begin
+    scale_sum = '0;
+    for (int g = 0; g < GROUP_COUNT; g++) begin
+      scale_sum = scale_sum + SCALE_W'(scale_group_sum_1[g]);
+    end
+  end
+
+  // Level-scale correction
+  assign product = PRODUCT_W'(feedback_1) * PRODUCT_W'(scale_sum) + HALF;
+  assign correction = correction_t'(product >>> FB_FRAC);
+
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       valid_2 <= 1'b0;
@@ -122,12 +163,13 @@ module stg_cdr_pd
 
   always_ff @(posedge clk_dsp) begin
     section_sum_2 <= section_sum;
+    correction_2 <= correction;
     closed_2 <= closed_1;
   end
 
   // STAGE 3 SUM
   always_comb begin
-    total = '0;
+    total = PD_W'(correction_2);
     for (int s = 0; s < SECTION_COUNT; s++) begin
       total = total + PD_W'(section_sum_2[s]);
     end
