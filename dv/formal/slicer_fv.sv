@@ -41,6 +41,7 @@ module slicer_fv
   sym_t [LANES-1:0] out_sym;
   err_t [LANES-1:0] out_err;
   logic [LANES-1:0] out_flag;
+  logic [LANES-1:0] out_rail;
 
   stg_slicer_flat #(
       .LANES(LANES)
@@ -57,7 +58,8 @@ module slicer_fv
       .out_tag  (out_tag),
       .out_sym  (out_sym),
       .out_err  (out_err),
-      .out_flag (out_flag)
+      .out_flag (out_flag),
+      .out_rail (out_rail)
   );
 
   // INPUT HISTORY
@@ -95,6 +97,7 @@ module slicer_fv
         a_sym : assert (out_sym == sym_h[LAT_SLICER]);
         a_err : assert (out_err == '0);
         a_flag : assert (out_flag == {LANES{DISTANCE < margin_h[LAT_SLICER]}});
+        a_rail : assert (out_rail == '0);
       end
     end
   end

@@ -12,6 +12,7 @@ module stg_decode_flat
     input  sym_t [LANES-1:0]                slc_sym,
     input  err_t [LANES-1:0]                slc_err,
     input  logic [LANES-1:0]                slc_flag,
+    input  logic [LANES-1:0]                slc_rail,
     input  logic                            mlse_valid,
     input  logic                            mlse_tag,
     input  logic [LANES-1:0][SYM_W:0]       mlse_data,
@@ -42,6 +43,7 @@ module stg_decode_flat
   assign slc_dec.sym    = slc_sym;
   assign slc_dec.err    = slc_err;
   assign slc_dec.flag   = slc_flag;
+  assign slc_dec.rail   = slc_rail;
   assign mlse_blk.valid = mlse_valid;
   assign mlse_blk.tag   = mlse_tag;
   assign mlse_blk.data  = mlse_data;

@@ -16,7 +16,8 @@ module stg_slicer_flat
     output logic                        out_tag,
     output sym_t [LANES-1:0]            out_sym,
     output err_t [LANES-1:0]            out_err,
-    output logic [LANES-1:0]            out_flag
+    output logic [LANES-1:0]            out_flag,
+    output logic [LANES-1:0]            out_rail
 );
 
   stg_blk_if #(
@@ -48,5 +49,6 @@ module stg_slicer_flat
   assign out_sym   = out_dec.sym;
   assign out_err   = out_dec.err;
   assign out_flag  = out_dec.flag;
+  assign out_rail  = out_dec.rail;
 
 endmodule

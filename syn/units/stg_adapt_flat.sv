@@ -17,6 +17,7 @@ module stg_adapt_flat
     input  sym_t  [    LANES-1:0]               dec_sym,
     input  err_t  [    LANES-1:0]               dec_err,
     input  logic  [    LANES-1:0]               dec_flag,
+    input  logic  [    LANES-1:0]               dec_rail,
     input  set_t                                set0,
     input  set_t                                set1,
     input  logic                                work_tag,
@@ -41,6 +42,7 @@ module stg_adapt_flat
   assign slc_dec.sym = dec_sym;
   assign slc_dec.err = dec_err;
   assign slc_dec.flag = dec_flag;
+  assign slc_dec.rail = dec_rail;
   assign sets.set0 = set0;
   assign sets.set1 = set1;
   assign sets.work_tag = work_tag;

@@ -16,6 +16,7 @@ module stg_monitor_flat
     input  sym_t [       LANES-1:0]            dec_sym,
     input  err_t [       LANES-1:0]            dec_err,
     input  logic [       LANES-1:0]            dec_flag,
+    input  logic [       LANES-1:0]            dec_rail,
     input  logic                               bits_valid,
     input  logic                               bits_tag,
     input  logic [       LANES-1:0][SYM_W-1:0] bits_data,
@@ -54,6 +55,7 @@ module stg_monitor_flat
   assign slc_dec.sym = dec_sym;
   assign slc_dec.err = dec_err;
   assign slc_dec.flag = dec_flag;
+  assign slc_dec.rail = dec_rail;
   assign bits_blk.valid = bits_valid;
   assign bits_blk.tag = bits_tag;
   assign bits_blk.data = bits_data;

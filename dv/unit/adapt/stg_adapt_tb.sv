@@ -289,6 +289,7 @@ module stg_adapt_tb;
       slc_dec.sym[lane] <= sym_t'(slc_sym[block][lane]);
       slc_dec.err[lane] <= err_t'(slc_err[block][lane]);
       slc_dec.flag[lane] <= 1'b0;
+      slc_dec.rail[lane] <= 1'b0;
     end
     slc_dec.valid <= block >= 0 && slicer_valid(block);
     slc_dec.tag <= trim_tag.exists(block) ? trim_tag[block] : 1'b0;
@@ -439,6 +440,7 @@ module stg_adapt_tb;
     slc_dec.sym = '0;
     slc_dec.err = '0;
     slc_dec.flag = '0;
+    slc_dec.rail = '0;
     sets.set0 = set_m[0];
     sets.set1 = set_m[1];
     sets.work_tag = 1'b0;

@@ -351,6 +351,7 @@ module stg_monitor_tb;
     slc_dec.err   <= error_block;
     slc_dec.sym   <= '0;
     slc_dec.flag  <= '0;
+    slc_dec.rail  <= '0;
     model_snr_block(slc_valid, slc_y, slc_error);
 
     // Configuration takes effect with the blocks driven in the same cycle
@@ -918,6 +919,7 @@ module stg_monitor_tb;
     slc_dec.sym = '0;
     slc_dec.err = '0;
     slc_dec.flag = '0;
+    slc_dec.rail = '0;
     bits_blk.valid = 1'b0;
     bits_blk.tag = 1'b0;
     bits_blk.data = '0;
