@@ -10,6 +10,7 @@ module stg_cdr_chk
     input logic in_tag,
     input sym_t [LANES-1:0] in_sym,
     input err_t [LANES-1:0] in_err,
+    input logic [LANES-1:0] in_rail,
     input set_t set0,
     input set_t set1,
     input logic sum_valid,
@@ -43,14 +44,23 @@ module stg_cdr_chk
   localparam int unsigned ACC_FRAC = PHASE_FRAC + FREQ_ACC_FRAC;
   localparam longint ACC_LIMIT = longint'(FREQ_MAX) <<< FREQ_ACC_FRAC;
 
-  function automatic longint detector(sym_t [LANES-1:0] sym, err_t [LANES-1:0] err);
-    longint sum;
-    sum = 0;
-    for (int k = 1; k < LANES; k++) begin
-      sum += longint'(err[k]) * longint'(sym_value(sym[k-1])) -
-          longint'(err[k-1]) * longint'(sym_value(sym[k]));
+  function automatic longint detector(sym_t [LANES-1:0] sym, err_t [LANES-1:0] err,
+                                      logic [LANES-1:0] rail, fb_t feedback);
+    longint pd;
+    longint q;
+    longint now;
+    longint last;
+    pd = 0;
+    q  = 0;
+    for (int k = 2; k < LANES; k++) begin
+      now  = longint'(err[k]);
+      last = longint'(err[k-1]);
+      if (!rail[k] && !rail[k-1]) begin
+        pd += now * sym_value(sym[k-1]) - last * sym_value(sym[k]);
+        q += now * sym_value(sym[k-2]) - last * sym_value(sym[k-1]);
+      end
     end
-    return sum;
+    return pd + ((longint'(feedback) * q + 64) >>> 7);
   endfunction
 
   function automatic int closed_count(err_t [LANES-1:0] err, set_t set);
@@ -98,6 +108,7 @@ module stg_cdr_chk
   logic [SUM_DELAY:1] tag_history;
   longint pd_history[SUM_DELAY];
   int closed_history[SUM_DELAY];
+  fb_t in_feedback;  // h of the block at the detector input
   ctrl_grp_t ctrl;
   gear_grp_t gear;
   longint proportional_q;  // p of the block in the loop stage
@@ -140,13 +151,14 @@ module stg_cdr_chk
   logic late_expected;
   logic early_expected;
 
+  assign in_feedback = in_tag ? set1.coef.feedback : set0.coef.feedback;
   assign gear = sum_tag ? set1.gear : set0.gear;
   assign ctrl = sum_tag ? set1.ctrl : set0.ctrl;
 
   always_ff @(posedge clk_dsp) begin
     valid_history <= {valid_history[SUM_DELAY-1:1], in_valid};
     tag_history <= {tag_history[SUM_DELAY-1:1], in_tag};
-    pd_history[0] <= in_valid ? detector(in_sym, in_err) : 0;
+    pd_history[0] <= in_valid ? detector(in_sym, in_err, in_rail, in_feedback) : 0;
     closed_history[0] <= closed_count(in_err, in_tag ? set1 : set0);
     for (int i = 1; i < SUM_DELAY; i++) begin
       pd_history[i] <= pd_history[i-1];
@@ -412,6 +424,7 @@ bind stg_cdr stg_cdr_chk #(
     .in_tag(in_dec.tag),
     .in_sym(in_dec.sym),
     .in_err(in_dec.err),
+    .in_rail(in_dec.rail),
     .set0(sets.set0),
     .set1(sets.set1),
     .sum_valid(sum_valid),

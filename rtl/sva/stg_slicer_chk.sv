@@ -15,7 +15,8 @@ module stg_slicer_chk
     input logic out_tag,
     input sym_t [LANES-1:0] out_sym,
     input err_t [LANES-1:0] out_err,
-    input logic [LANES-1:0] out_flag
+    input logic [LANES-1:0] out_flag,
+    input logic [LANES-1:0] out_rail
 );
 
   localparam int unsigned STATES = 4;
@@ -26,6 +27,7 @@ module stg_slicer_chk
     sym_t sym;
     err_t err;
     logic flag;
+    logic rail;
   } lane_t;
 
   function automatic int reference(coef_grp_t coef, int s, int t);
@@ -52,6 +54,7 @@ module stg_slicer_chk
     result.sym = sym_t'(d);
     result.err = err_t'(e);
     result.flag = near;
+    result.rail = (y == -128) || (y == 127);
     return result;
   endfunction
 
@@ -92,7 +95,8 @@ module stg_slicer_chk
       );
       lane_ok[k] = (out_sym[k] == expected.sym)
                 && (out_err[k] == expected.err)
-                && (out_flag[k] == expected.flag);
+                && (out_flag[k] == expected.flag)
+                && (out_rail[k] == expected.rail);
     end
   end
 
@@ -133,5 +137,6 @@ bind stg_slicer stg_slicer_chk #(
     .out_tag(out_dec.tag),
     .out_sym(out_dec.sym),
     .out_err(out_dec.err),
-    .out_flag(out_dec.flag)
+    .out_flag(out_dec.flag),
+    .out_rail(out_dec.rail)
 );
