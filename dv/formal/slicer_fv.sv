@@ -42,24 +42,26 @@ module slicer_fv
   err_t [LANES-1:0] out_err;
   logic [LANES-1:0] out_flag;
   logic [LANES-1:0] out_rail;
+  fb_t              out_feedback;
 
   stg_slicer_flat #(
       .LANES(LANES)
   ) u_slicer (
-      .clk_dsp  (clk_dsp),
-      .rst_dsp_n(rst_dsp_n),
-      .in_valid (in_valid),
-      .in_tag   (in_tag),
-      .in_data  (in_data),
-      .set0     (dut_set0),
-      .set1     (dut_set1),
-      .work_tag (work_tag),
-      .out_valid(out_valid),
-      .out_tag  (out_tag),
-      .out_sym  (out_sym),
-      .out_err  (out_err),
-      .out_flag (out_flag),
-      .out_rail (out_rail)
+      .clk_dsp     (clk_dsp),
+      .rst_dsp_n   (rst_dsp_n),
+      .in_valid    (in_valid),
+      .in_tag      (in_tag),
+      .in_data     (in_data),
+      .set0        (dut_set0),
+      .set1        (dut_set1),
+      .work_tag    (work_tag),
+      .out_valid   (out_valid),
+      .out_tag     (out_tag),
+      .out_sym     (out_sym),
+      .out_err     (out_err),
+      .out_flag    (out_flag),
+      .out_rail    (out_rail),
+      .out_feedback(out_feedback)
   );
 
   // INPUT HISTORY

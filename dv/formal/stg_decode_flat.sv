@@ -13,6 +13,7 @@ module stg_decode_flat
     input  err_t [LANES-1:0]                slc_err,
     input  logic [LANES-1:0]                slc_flag,
     input  logic [LANES-1:0]                slc_rail,
+    input  fb_t                             slc_feedback,
     input  logic                            mlse_valid,
     input  logic                            mlse_tag,
     input  logic [LANES-1:0][SYM_W:0]       mlse_data,
@@ -38,18 +39,19 @@ module stg_decode_flat
   ) bits_blk ();
   stg_set_if sets ();
 
-  assign slc_dec.valid  = slc_valid;
-  assign slc_dec.tag    = slc_tag;
-  assign slc_dec.sym    = slc_sym;
-  assign slc_dec.err    = slc_err;
-  assign slc_dec.flag   = slc_flag;
-  assign slc_dec.rail   = slc_rail;
-  assign mlse_blk.valid = mlse_valid;
-  assign mlse_blk.tag   = mlse_tag;
-  assign mlse_blk.data  = mlse_data;
-  assign sets.set0      = set0;
-  assign sets.set1      = set1;
-  assign sets.work_tag  = work_tag;
+  assign slc_dec.valid    = slc_valid;
+  assign slc_dec.tag      = slc_tag;
+  assign slc_dec.sym      = slc_sym;
+  assign slc_dec.err      = slc_err;
+  assign slc_dec.flag     = slc_flag;
+  assign slc_dec.rail     = slc_rail;
+  assign slc_dec.feedback = slc_feedback;
+  assign mlse_blk.valid   = mlse_valid;
+  assign mlse_blk.tag     = mlse_tag;
+  assign mlse_blk.data    = mlse_data;
+  assign sets.set0        = set0;
+  assign sets.set1        = set1;
+  assign sets.work_tag    = work_tag;
 
   stg_decode #(
       .LANES  (LANES),

@@ -17,7 +17,8 @@ module stg_slicer_flat
     output sym_t [LANES-1:0]            out_sym,
     output err_t [LANES-1:0]            out_err,
     output logic [LANES-1:0]            out_flag,
-    output logic [LANES-1:0]            out_rail
+    output logic [LANES-1:0]            out_rail,
+    output fb_t                         out_feedback
 );
 
   stg_blk_if #(
@@ -44,11 +45,12 @@ module stg_slicer_flat
       .out_dec  (out_dec.src)
   );
 
-  assign out_valid = out_dec.valid;
-  assign out_tag   = out_dec.tag;
-  assign out_sym   = out_dec.sym;
-  assign out_err   = out_dec.err;
-  assign out_flag  = out_dec.flag;
-  assign out_rail  = out_dec.rail;
+  assign out_valid    = out_dec.valid;
+  assign out_tag      = out_dec.tag;
+  assign out_sym      = out_dec.sym;
+  assign out_err      = out_dec.err;
+  assign out_flag     = out_dec.flag;
+  assign out_rail     = out_dec.rail;
+  assign out_feedback = out_dec.feedback;
 
 endmodule

@@ -19,7 +19,6 @@ module stg_cdr
 );
 
   logic [ERR_W-1:0] eye_thr;
-  fb_t feedback;
   logic sum_valid;
   logic sum_tag;
   logic signed [PD_W-1:0] pd_sum;
@@ -40,8 +39,7 @@ module stg_cdr
   logic escape_tag;
 
   // DETECTOR
-  assign eye_thr  = in_dec.tag ? sets.set1.ctrl.eye_thr : sets.set0.ctrl.eye_thr;
-  assign feedback = in_dec.tag ? sets.set1.coef.feedback : sets.set0.coef.feedback;
+  assign eye_thr = in_dec.tag ? sets.set1.ctrl.eye_thr : sets.set0.ctrl.eye_thr;
 
   stg_cdr_pd #(
       .LANES(LANES)
@@ -50,7 +48,6 @@ module stg_cdr
       .rst_dsp_n(rst_dsp_n),
       .in_dec(in_dec),
       .eye_thr(eye_thr),
-      .feedback(feedback),
       .sum_valid(sum_valid),
       .sum_tag(sum_tag),
       .pd_sum(pd_sum),

@@ -8,7 +8,6 @@ module stg_cdr_pd
     input logic rst_dsp_n,
     stg_dec_if.dst in_dec,
     input logic [ERR_W-1:0] eye_thr,  // of the set of the block at the detector input
-    input fb_t feedback,  // of the set of the block at the detector input
     output logic sum_valid,
     output logic sum_tag,
     output logic signed [PD_W-1:0] pd_sum,  // stage 3 input, 0 for an invalid block
@@ -124,7 +123,7 @@ module stg_cdr_pd
   always_ff @(posedge clk_dsp) begin
     group_sum_1 <= group_sum;
     scale_group_sum_1 <= scale_group_sum;
-    feedback_1 <= feedback;
+    feedback_1 <= in_dec.feedback;
     closed_1 <= count;
   end
 

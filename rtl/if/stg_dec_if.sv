@@ -1,4 +1,4 @@
-// Decision bundle of the slicer: tentative decisions, errors, margin flags and rail flags per lane.
+// Decision bundle of the slicer: decisions, errors, margin and rail flags, and the tap used.
 interface stg_dec_if #(
     parameter int unsigned LANES = 160
 );
@@ -10,7 +10,16 @@ interface stg_dec_if #(
   err_t [LANES-1:0] err;  // y - r(previous, current), saturated
   logic [LANES-1:0] flag;  // distance to the nearest threshold below slicer_margin
   logic [LANES-1:0] rail;  // FFE output at -128 or 127
+  fb_t feedback;  // feedback tap the slicer used for the block
 
-  modport src(output valid, output tag, output sym, output err, output flag, output rail);
-  modport dst(input valid, input tag, input sym, input err, input flag, input rail);
+  modport src(
+      output valid,
+      output tag,
+      output sym,
+      output err,
+      output flag,
+      output rail,
+      output feedback
+  );
+  modport dst(input valid, input tag, input sym, input err, input flag, input rail, input feedback);
 endinterface

@@ -32,6 +32,7 @@ module stg_slicer
   localparam int unsigned LANE_GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
   logic valid_1;
   logic tag_1;
+  fb_t feedback_1;
   y_t [LANES-1:0] sample_1;
   ref_t [LANE_GROUPS-1:0][STATES-1:0][STATES-1:0] refs_1;
   ref_t [LANE_GROUPS-1:0][STATES-1:0][THRESHOLDS-1:0] thresholds_1;
@@ -49,6 +50,7 @@ module stg_slicer
   // Stage 2 registers, indexed by the carry
   logic valid_2;
   logic tag_2;
+  fb_t feedback_2;
   sym_t [LANES-1:0][STATES-1:0] decision_2;
   err_t [LANES-1:0][STATES-1:0] error_2;
   logic [LANES-1:0][STATES-1:0] flag_2;
@@ -88,7 +90,8 @@ module stg_slicer
   end
 
   always_ff @(posedge clk_dsp) begin
-    sample_1 <= in_blk.data;
+    sample_1   <= in_blk.data;
+    feedback_1 <= feedback;
   end
 
   // Every group of lanes reads its own copy to bound the fanout of a register bit. The keep
@@ -157,6 +160,7 @@ module stg_slicer
   end
 
   always_ff @(posedge clk_dsp) begin
+    feedback_2 <= feedback_1;
     decision_2 <= prefix;
     error_2 <= carry_error;
     flag_2 <= carry_flag;
@@ -191,6 +195,7 @@ module stg_slicer
   end
 
   always_ff @(posedge clk_dsp) begin
+    out_dec.feedback <= feedback_2;
     for (int k = 0; k < LANES; k++) begin
       out_dec.sym[k]  <= decision_2[k][carry[k/GROUP_LANES]];
       out_dec.err[k]  <= error_2[k][carry[k/GROUP_LANES]];

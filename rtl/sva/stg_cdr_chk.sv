@@ -11,6 +11,7 @@ module stg_cdr_chk
     input sym_t [LANES-1:0] in_sym,
     input err_t [LANES-1:0] in_err,
     input logic [LANES-1:0] in_rail,
+    input fb_t in_feedback,
     input set_t set0,
     input set_t set1,
     input logic sum_valid,
@@ -108,7 +109,6 @@ module stg_cdr_chk
   logic [SUM_DELAY:1] tag_history;
   longint pd_history[SUM_DELAY];
   int closed_history[SUM_DELAY];
-  fb_t in_feedback;  // h of the block at the detector input
   ctrl_grp_t ctrl;
   gear_grp_t gear;
   longint proportional_q;  // p of the block in the loop stage
@@ -151,7 +151,6 @@ module stg_cdr_chk
   logic late_expected;
   logic early_expected;
 
-  assign in_feedback = in_tag ? set1.coef.feedback : set0.coef.feedback;
   assign gear = sum_tag ? set1.gear : set0.gear;
   assign ctrl = sum_tag ? set1.ctrl : set0.ctrl;
 
@@ -425,6 +424,7 @@ bind stg_cdr stg_cdr_chk #(
     .in_sym(in_dec.sym),
     .in_err(in_dec.err),
     .in_rail(in_dec.rail),
+    .in_feedback(in_dec.feedback),
     .set0(sets.set0),
     .set1(sets.set1),
     .sum_valid(sum_valid),

@@ -16,7 +16,8 @@ module stg_slicer_chk
     input sym_t [LANES-1:0] out_sym,
     input err_t [LANES-1:0] out_err,
     input logic [LANES-1:0] out_flag,
-    input logic [LANES-1:0] out_rail
+    input logic [LANES-1:0] out_rail,
+    input fb_t out_feedback
 );
 
   localparam int unsigned STATES = 4;
@@ -117,6 +118,10 @@ module stg_slicer_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     (settled > LAT_SLICER) |-> out_tag == tag_history[LAT_SLICER]);
 
+  a_feedback_latency :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > LAT_SLICER) |-> out_feedback == coef_history[LAT_SLICER].feedback);
+
   a_decision_rule :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     (settled > DEPTH) && valid_history[LAT_SLICER] |-> &lane_ok);
@@ -138,5 +143,6 @@ bind stg_slicer stg_slicer_chk #(
     .out_sym(out_dec.sym),
     .out_err(out_dec.err),
     .out_flag(out_dec.flag),
-    .out_rail(out_dec.rail)
+    .out_rail(out_dec.rail),
+    .out_feedback(out_dec.feedback)
 );

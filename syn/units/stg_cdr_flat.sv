@@ -12,6 +12,7 @@ module stg_cdr_flat
     input  err_t        [      LANES-1:0] dec_err,
     input  logic        [      LANES-1:0] dec_flag,
     input  logic        [      LANES-1:0] dec_rail,
+    input  fb_t                           dec_feedback,
     input  set_t                          set0,
     input  set_t                          set1,
     input  logic                          work_tag,
@@ -33,6 +34,7 @@ module stg_cdr_flat
   assign in_dec.err = dec_err;
   assign in_dec.flag = dec_flag;
   assign in_dec.rail = dec_rail;
+  assign in_dec.feedback = dec_feedback;
   assign sets.set0 = set0;
   assign sets.set1 = set1;
   assign sets.work_tag = work_tag;

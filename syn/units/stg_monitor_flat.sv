@@ -17,6 +17,7 @@ module stg_monitor_flat
     input  err_t [       LANES-1:0]            dec_err,
     input  logic [       LANES-1:0]            dec_flag,
     input  logic [       LANES-1:0]            dec_rail,
+    input  fb_t                                dec_feedback,
     input  logic                               bits_valid,
     input  logic                               bits_tag,
     input  logic [       LANES-1:0][SYM_W-1:0] bits_data,
@@ -56,6 +57,7 @@ module stg_monitor_flat
   assign slc_dec.err = dec_err;
   assign slc_dec.flag = dec_flag;
   assign slc_dec.rail = dec_rail;
+  assign slc_dec.feedback = dec_feedback;
   assign bits_blk.valid = bits_valid;
   assign bits_blk.tag = bits_tag;
   assign bits_blk.data = bits_data;

@@ -291,6 +291,7 @@ module stg_adapt_tb;
       slc_dec.flag[lane] <= 1'b0;
       slc_dec.rail[lane] <= 1'b0;
     end
+    slc_dec.feedback <= '0;
     slc_dec.valid <= block >= 0 && slicer_valid(block);
     slc_dec.tag <= trim_tag.exists(block) ? trim_tag[block] : 1'b0;
     run = !chance(run_low_rate);
@@ -441,6 +442,7 @@ module stg_adapt_tb;
     slc_dec.err = '0;
     slc_dec.flag = '0;
     slc_dec.rail = '0;
+    slc_dec.feedback = '0;
     sets.set0 = set_m[0];
     sets.set1 = set_m[1];
     sets.work_tag = 1'b0;

@@ -347,11 +347,12 @@ module stg_monitor_tb;
     end
     for (int lane = 0; lane < LANES; lane++) error_block[lane] = ERR_W'(slc_error[lane]);
     slc_dec.valid <= slc_valid;
-    slc_dec.tag   <= 1'b0;
-    slc_dec.err   <= error_block;
-    slc_dec.sym   <= '0;
-    slc_dec.flag  <= '0;
-    slc_dec.rail  <= '0;
+    slc_dec.tag <= 1'b0;
+    slc_dec.err <= error_block;
+    slc_dec.sym <= '0;
+    slc_dec.flag <= '0;
+    slc_dec.rail <= '0;
+    slc_dec.feedback <= '0;
     model_snr_block(slc_valid, slc_y, slc_error);
 
     // Configuration takes effect with the blocks driven in the same cycle
@@ -920,6 +921,7 @@ module stg_monitor_tb;
     slc_dec.err = '0;
     slc_dec.flag = '0;
     slc_dec.rail = '0;
+    slc_dec.feedback = '0;
     bits_blk.valid = 1'b0;
     bits_blk.tag = 1'b0;
     bits_blk.data = '0;
