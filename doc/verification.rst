@@ -62,7 +62,7 @@ Benches
      - SNR meter, histogram and PRBS checker
      - 32, 160
      - ``mon``
-   * - ``top_lr16``, ``top_lr32``, ``top_sr32``, ``top_lr160``, ``top_sr160``
+   * - ``top_lr16``, ``top_sr16``, ``top_lr32``, ``top_sr32``, ``top_lr160``, ``top_sr160``
      - whole core with the channel, the APB driver, the sink and the reference model
      - 16, 32, 160
      - ``top``, ``ser``
@@ -168,8 +168,10 @@ with 0.1 UI of sinusoidal jitter, with the configuration of the bring-up tests (
 target of the nominal channel, adaptation with its reset steps). In TRACK they switch on the
 noise of the list's ``+noise_rms``, chosen for a symbol error rate near 1e-3, and after 4,096
 cycles count the errors of 8,192 cycles as the steady state. At 16 lanes the noise is 3.6 codes
-rms (a rate near 5e-3), so that the steady-state window still holds its 500 errors. The line level then steps, and
-the check is as follows.
+rms in LR and 4.1 in SR (rates near 5e-3), so that the steady-state window still holds its 500
+errors. With ``+lock_window`` the bench commits that lock window in TRACK before the noise and
+requires lock and alignment four windows later. The line level then steps, and the check is as
+follows.
 
 * The first ``vga_code`` change after the step goes in the direction that restores the level,
   and so does the net change.
@@ -403,6 +405,24 @@ Corner cases
        exactly one edge with the PRBS checker in sync, ``mon32_prbs_reset_one``
      - ``c_reset_dsp_alone``, ``c_reset_dsp_first_block``, ``c_reset_dsp_first_access``,
        ``c_reset_apb_alone``, ``c_reset_apb_first_access``
+   * - SR line level step of +2 dB in TRACK at 16 lanes, every check of the level step
+     - ``sr16_agc_step_up``
+     - 
+   * - SR line level step of -2 dB in TRACK at 16 lanes, every check of the level step
+     - ``sr16_agc_step_down``
+     - 
+   * - SR line level step of +2 dB after a commit of 128-block lock windows (``lock_window``
+       7) in TRACK: lock holds and the output stays at one delay
+     - ``sr160_agc_step_up_lockwin128``
+     - 
+   * - SR line level step of -2 dB after a commit of 128-block lock windows in TRACK: lock
+       holds and the output stays at one delay
+     - ``sr160_agc_step_down_lockwin128``
+     - 
+   * - SR line level step of -2 dB with the channel and simulator seed 3: no slip while
+       locked and lock holds
+     - ``sr160_agc_step_down_seed3``
+     - 
 
 Features
 --------

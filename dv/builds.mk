@@ -111,5 +111,6 @@ TOP_SR := -f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f
 $(eval $(call vbuild,top_sr32,stg_top_tb,-GLANES=32 -GVARIANT=1 -Idv/top,$(TOP_SR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_sr160,stg_top_tb,-GLANES=160 -GVARIANT=1 -Idv/top,$(TOP_SR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr16,stg_top_tb,-GLANES=16 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES),-O0))
+$(eval $(call vbuild,top_sr16,stg_top_tb,-GLANES=16 -GVARIANT=1 -Idv/top,$(TOP_SR) $(TOP_SOURCES),-O0))
 $(eval $(call vbuild,top_lr32,stg_top_tb,-GLANES=32 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))
 $(eval $(call vbuild,top_lr160,stg_top_tb,-GLANES=160 -GVARIANT=0 -Idv/top,$(TOP_LR) $(TOP_SOURCES)))

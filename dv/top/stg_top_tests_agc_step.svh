@@ -8,6 +8,7 @@ localparam real STEP_SER_RATIO = 1.25;
 localparam longint STEP_MIN_ERRORS = 500;  // in the reference window
 localparam real VGA_STEP_DB = 0.25;
 localparam int STEP_BURST_ERRORS = LANES / 8;  // the sink's match limit of a block
+localparam int STEP_LOCK_WINDOWS = 4;  // after a lock window commit, before the noise
 
 // Wrong symbols of every block the sink compares, from the noise to the end
 bit step_burst_on = 1'b0;
@@ -72,6 +73,24 @@ task automatic step_watch_track();
   join_none
 endtask
 
+// Commits the lock window of +lock_window in TRACK, if given, and checks lock after a few windows
+task automatic step_lock_window();
+  /*verilator no_inline_task*/
+  ctrl_grp_t ctrl = model.sets[model.work_tag].ctrl;
+  stg_reg_words_pkg::ctrl_words_t words;
+  int window;
+  if (!$value$plusargs("lock_window=%d", window)) return;
+  ctrl.lock_window = 4'(window);
+  words = stg_reg_words_pkg::ctrl_to_words(ctrl);
+  ctrl_write(CTRL_LOCK0, words[CTRL_LOCK0]);
+  commit_ok(groups(0, 0, 0, 0, 1), free_bank());
+  wait_cycles(STEP_LOCK_WINDOWS << window);
+  $display("lock window of %0d blocks committed, edge %0d", 1 << window, cycle);
+  expect_that(model.exp_lock && sink.aligned, $sformatf(
+              "lock and alignment %0d windows of %0d blocks after the commit", STEP_LOCK_WINDOWS,
+              1 << window));
+endtask
+
 // Runs the given cycles with a checked snapshot every STEP_SNAPSHOT_GAP; counts the snapshots
 // that read no lock or not the tracking gear
 task automatic step_run(longint cycles, inout longint snapshots, inout longint unlocked);
@@ -94,14 +113,14 @@ task automatic step_run(longint cycles, inout longint snapshots, inout longint u
   if (cycle < last) wait_cycles(last - cycle);
 endtask
 
-// Bring-up by the sequencer at +ppm with the jitter of +sj_ui, noise of +noise_rms in TRACK,
-// then the line level steps by +step_db. The AGC must restore the level to its dead band within
-// STEP_AGC_LIMIT cycles, lock must hold with no slip counted, the output must stay at one delay
-// with every block compared and none beyond STEP_BURST_ERRORS wrong, and the errors of the
-// STEP_WINDOW cycles that follow STEP_AGC_LIMIT must be at most STEP_SER_RATIO times those of
-// the same span before the step. With about 1,000 errors a window the ratio of two equal
-// windows has a standard deviation of about 4.5 percent, or 6.3 percent when errors come in
-// pairs, so the limit lies about four deviations above one.
+// Bring-up by the sequencer at +ppm with the jitter of +sj_ui, the lock window of +lock_window if
+// given committed in TRACK, noise of +noise_rms, then the line level steps by +step_db. The AGC
+// must restore the level to its dead band within STEP_AGC_LIMIT cycles, lock must hold with no slip
+// counted, the output must stay at one delay with every block compared and none beyond
+// STEP_BURST_ERRORS wrong, and the errors of the STEP_WINDOW cycles that follow STEP_AGC_LIMIT must
+// be at most STEP_SER_RATIO times those of the same span before the step. With about 1,000 errors a
+// window the ratio of two equal windows has a standard deviation of about 4.5 percent, or 6.3
+// percent when errors come in pairs, so the limit lies about four deviations above one.
 task automatic test_agc_step();
   /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
@@ -154,6 +173,7 @@ task automatic test_agc_step();
   seq_check_data("PRBS31 in TRACK before the noise");
   expect_that(sink.aligned, "sink aligned in TRACK");
   if (!sink.aligned) return;
+  step_lock_window();
   delay = sink.delay;
   falls = model.lock_falls;
   irq_clear(32'h7f);
