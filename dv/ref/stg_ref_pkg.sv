@@ -577,13 +577,22 @@ package stg_ref_pkg;
     SIDE_EARLY = 2'd2
   } side_e;
 
-  function automatic int pd_sum(int sym[], int err[]);
+  // h is the feedback tap of the set that sliced the block
+  function automatic int pd_sum(int sym[], int err[], coef_grp_t coef);
     longint sum;
+    longint q_sum;
+    longint feedback;
     sum = 0;
+    q_sum = 0;
+    feedback = longint'($signed(coef.feedback));
     for (int k = 1; k < sym.size(); k++) begin
       sum += longint'(err[k]) * symbol_value(sym[k-1]) - longint'(err[k-1]) * symbol_value(sym[k]);
     end
-    return int'(sum);
+    for (int k = 2; k < sym.size(); k++) begin
+      q_sum += longint'(err[k]) * symbol_value(sym[k-2]) -
+          longint'(err[k-1]) * symbol_value(sym[k-1]);
+    end
+    return int'(sum + ((feedback * q_sum + (1 << (FB_FRAC - 1))) >>> FB_FRAC));
   endfunction
 
   // Closed count c: lanes 0 to 15 whose error magnitude exceeds eye_thr
@@ -1473,7 +1482,8 @@ package stg_ref_pkg;
       carry = previous.ffe_valid ? previous.slicer_sym[LANES-1] : 0;
       slicer_block(block.y, set_of(block).coef, carry, block.slicer_sym, block.slicer_err,
                    block.slicer_flag);
-      block.pd_in = block.slicer_valid ? pd_sum(block.slicer_sym, block.slicer_err) : 0;
+      block.pd_in = block.slicer_valid ?
+          pd_sum(block.slicer_sym, block.slicer_err, set_of(block).coef) : 0;
     endfunction
 
     function void stage_mlse(longint number);

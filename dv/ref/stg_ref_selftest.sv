@@ -6,6 +6,8 @@ module stg_ref_selftest;
   localparam int unsigned SEED = 32'h5eed_0001;
   localparam int unsigned RANDOM_WINDOWS = 3000;
   localparam int unsigned CONV_BLOCKS = 12;
+  localparam int PD_SCALE_LANES = 160;
+  localparam int PD_SCALE_TRIALS = 20;
 
   // Scenarios that drive the top-level model as the testbench would
   class stg_ref_scenario #(
@@ -126,7 +128,7 @@ module stg_ref_selftest;
         slicer_block(zero, coef, 0, sym, err, flag);
         carry = sym[LANES-1];
         slicer_block(pattern, coef, carry, sym, err, flag);
-        pd = pd_sum(sym, err);
+        pd = pd_sum(sym, err, coef);
         step = clamp(
             longint'(pd) <<< (16 - int'(gear_acq_default().kp)),
             -(longint'(gear_acq_default().pmax) <<< PMAX_SHIFT),
@@ -323,6 +325,61 @@ module stg_ref_selftest;
     expect_equal("carry 0, y 20", sym[0], 3);
     slicer_block(y, coef, 3, sym, err, flag);
     expect_equal("carry 3, y 20", sym[0], 1);
+  endtask
+
+  // Errors of numerator / denominator times the branch references of a random block
+  task automatic pd_scale_case(string name, coef_grp_t coef, int numerator, int denominator);
+    int sym[];
+    int err[];
+    int previous;
+    int reference;
+    int scale_part;
+    bit exact;
+    coef_grp_t no_feedback;
+    sym = new[PD_SCALE_LANES];
+    err = new[PD_SCALE_LANES];
+    no_feedback = coef;
+    no_feedback.feedback = '0;
+    for (int trial = 0; trial < PD_SCALE_TRIALS; trial++) begin
+      exact = 1'b1;
+
+      // Lane 1 has no q term, so the carry and lanes 0 and 1 share one symbol to leave no scale
+      // part on that lane.
+      previous = $urandom_range(0, 3);
+      for (int k = 0; k < PD_SCALE_LANES; k++) begin
+        sym[k] = (k < 2) ? previous : $urandom_range(0, 3);
+        reference = branch_ref(coef, previous, sym[k]);
+        if ((numerator * reference) % denominator != 0) exact = 1'b0;
+        err[k]   = numerator * reference / denominator;
+        previous = sym[k];
+      end
+      scale_part = pd_sum(sym, err, no_feedback);
+      expect_equal($sformatf("%s trial %0d errors an exact scale", name, trial), exact, 1);
+      expect_equal($sformatf("%s trial %0d scale part without q above 100", name, trial),
+                   abs_value(scale_part) > 100, 1);
+      expect_equal($sformatf("%s trial %0d pd_sum", name, trial), pd_sum(sym, err, coef), 0);
+    end
+  endtask
+
+  task automatic test_pd_hand();
+    coef_grp_t coef;
+    int sym[] = '{3, 0, 1, 2};
+    int err[] = '{5, -7, 2, 9};
+
+    // Scale of the references
+    coef = set_default(VARIANT_LR).coef;
+    pd_scale_case("LR reset, g - 1 = -1/4", coef, -1, 4);
+    pd_scale_case("LR reset, g - 1 = 1/4", coef, 1, 4);
+    coef = set_default(VARIANT_SR).coef;
+    coef.feedback = FB_W'(20);
+    pd_scale_case("SR tap 20, g - 1 = -1", coef, -1, 1);
+    pd_scale_case("SR tap 20, g - 1 = 1", coef, 1, 1);
+
+    // Four lanes
+    coef.feedback = FB_W'(45);
+    expect_equal("four lanes, h 45", pd_sum(sym, err, coef), -44);
+    coef.feedback = '0;
+    expect_equal("four lanes, h 0", pd_sum(sym, err, coef), -30);
   endtask
 
   task automatic test_decode_hand();
@@ -1248,6 +1305,7 @@ module stg_ref_selftest;
       "trim_hand": test_trim_hand();
       "refs_hand": test_refs_hand();
       "slicer_hand": test_slicer_hand();
+      "pd_hand": test_pd_hand();
       "decode_hand": test_decode_hand();
       "loop_hand": test_loop_hand();
       "lock_hand": test_lock_hand();
@@ -1279,6 +1337,7 @@ module stg_ref_selftest;
           "trim_hand",
           "refs_hand",
           "slicer_hand",
+          "pd_hand",
           "decode_hand",
           "loop_hand",
           "lock_hand",
