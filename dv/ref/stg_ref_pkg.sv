@@ -18,6 +18,9 @@ package stg_ref_pkg;
   localparam int unsigned SLIPS_MAX = 255;
   localparam int unsigned EPOCH_MIN = 4;
   localparam int HISTORY = 64;  // blocks kept by the top model
+  localparam int Y_LOW = -(1 << (Y_W - 1));
+  localparam int Y_HIGH = (1 << (Y_W - 1)) - 1;
+  localparam int PD_FIRST = 2;  // lanes 0 and 1 only start the detector sums
 
   // ARITHMETIC
 
@@ -382,11 +385,13 @@ package stg_ref_pkg;
 
   // carry is the last decision of the previous block, 0 when that FFE block was invalid
   function automatic void slicer_block(input int y[], input coef_grp_t coef, input int carry,
-                                       output int sym[], output int err[], output bit flag[]);
+                                       output int sym[], output int err[], output bit flag[],
+                                       output bit rail[]);
     int previous;
     sym = new[y.size()];
     err = new[y.size()];
     flag = new[y.size()];
+    rail = new[y.size()];
     previous = carry;
     for (int k = 0; k < y.size(); k++) begin
       int decision;
@@ -402,6 +407,7 @@ package stg_ref_pkg;
       sym[k]   = decision;
       err[k]   = int'(sat_signed(y[k] - branch_ref(coef, previous, decision), ERR_W));
       flag[k]  = distance < longint'(coef.slicer_margin);
+      rail[k]  = y[k] == Y_LOW || y[k] == Y_HIGH;
       previous = decision;
     end
   endfunction
@@ -577,18 +583,17 @@ package stg_ref_pkg;
     SIDE_EARLY = 2'd2
   } side_e;
 
-  // h is the feedback tap of the set that sliced the block
-  function automatic int pd_sum(int sym[], int err[], coef_grp_t coef);
+  // coef is the set the slicer read for the block, so h is the tap it used
+  function automatic int pd_sum(int sym[], int err[], bit rail[], coef_grp_t coef);
     longint sum;
     longint q_sum;
     longint feedback;
     sum = 0;
     q_sum = 0;
     feedback = longint'($signed(coef.feedback));
-    for (int k = 1; k < sym.size(); k++) begin
+    for (int k = PD_FIRST; k < sym.size(); k++) begin
+      if (rail[k] || rail[k-1]) continue;
       sum += longint'(err[k]) * symbol_value(sym[k-1]) - longint'(err[k-1]) * symbol_value(sym[k]);
-    end
-    for (int k = 2; k < sym.size(); k++) begin
       q_sum += longint'(err[k]) * symbol_value(sym[k-2]) -
           longint'(err[k-1]) * symbol_value(sym[k-1]);
     end
@@ -1070,6 +1075,7 @@ package stg_ref_pkg;
     int slicer_sym[];
     int slicer_err[];
     bit slicer_flag[];
+    bit slicer_rail[];
     bit mlse_valid;
     int mlse_sym[];
     bit mlse_flag[];
@@ -1088,6 +1094,7 @@ package stg_ref_pkg;
       slicer_sym = new[lanes];
       slicer_err = new[lanes];
       slicer_flag = new[lanes];
+      slicer_rail = new[lanes];
       mlse_sym = new[lanes];
       mlse_flag = new[lanes];
       source_sym = new[lanes];
@@ -1481,9 +1488,9 @@ package stg_ref_pkg;
       block.slicer_valid = block.ffe_valid && previous.ffe_valid;
       carry = previous.ffe_valid ? previous.slicer_sym[LANES-1] : 0;
       slicer_block(block.y, set_of(block).coef, carry, block.slicer_sym, block.slicer_err,
-                   block.slicer_flag);
+                   block.slicer_flag, block.slicer_rail);
       block.pd_in = block.slicer_valid ?
-          pd_sum(block.slicer_sym, block.slicer_err, set_of(block).coef) : 0;
+          pd_sum(block.slicer_sym, block.slicer_err, block.slicer_rail, set_of(block).coef) : 0;
     endfunction
 
     function void stage_mlse(longint number);

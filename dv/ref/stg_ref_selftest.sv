@@ -107,6 +107,7 @@ module stg_ref_selftest;
       int sym[];
       int err[];
       bit flag[];
+      bit rail[];
       int pd;
       int carry;
       longint step;
@@ -120,15 +121,16 @@ module stg_ref_selftest;
       coef = set_default(VARIANT).coef;
       for (int lane = 0; lane < LANES; lane++) zero[lane] = 0;
 
-      // One step up from -64 to 63, or the mirror image when that moves theta by less than a code
+      // One step up from -64 to 63 after lane 1, where the detector sees it, or the mirror image
+      // when that moves theta by less than a code
       for (int mirror = 0; mirror < 2; mirror++) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          pattern[lane] = ((lane == 0) == (mirror == 0)) ? -64 : 63;
+          pattern[lane] = ((lane < PD_FIRST) == (mirror == 0)) ? -64 : 63;
         end
-        slicer_block(zero, coef, 0, sym, err, flag);
+        slicer_block(zero, coef, 0, sym, err, flag, rail);
         carry = sym[LANES-1];
-        slicer_block(pattern, coef, carry, sym, err, flag);
-        pd = pd_sum(sym, err, coef);
+        slicer_block(pattern, coef, carry, sym, err, flag, rail);
+        pd = pd_sum(sym, err, rail, coef);
         step = clamp(
             longint'(pd) <<< (16 - int'(gear_acq_default().kp)),
             -(longint'(gear_acq_default().pmax) <<< PMAX_SHIFT),
@@ -306,24 +308,34 @@ module stg_ref_selftest;
     int sym[];
     int err[];
     bit flag[];
+    bit rail[];
     int expected_sym[] = '{1, 2, 0, 1, 2, 3, 1};
     int expected_err[] = '{32, -31, 32, -31, 32, -31, -2};
     bit expected_flag[] = '{1, 1, 1, 1, 1, 1, 0};
     coef = set_default(VARIANT_SR).coef;
     y = '{0, 1, -64, -63, 64, 65, -34};
-    slicer_block(y, coef, 0, sym, err, flag);
+    slicer_block(y, coef, 0, sym, err, flag, rail);
     for (int k = 0; k < y.size(); k++) begin
       expect_equal($sformatf("slicer y %0d decision", y[k]), sym[k], expected_sym[k]);
       expect_equal($sformatf("slicer y %0d error", y[k]), err[k], expected_err[k]);
       expect_equal($sformatf("slicer y %0d flag", y[k]), flag[k], expected_flag[k]);
+      expect_equal($sformatf("slicer y %0d rail", y[k]), rail[k], 0);
     end
+
+    // Rail flags
+    y = '{127, -128, 126, -127};
+    slicer_block(y, coef, 0, sym, err, flag, rail);
+    expect_equal("rail at 127", rail[0], 1);
+    expect_equal("rail at -128", rail[1], 1);
+    expect_equal("no rail at 126", rail[2], 0);
+    expect_equal("no rail at -127", rail[3], 0);
 
     // The carry selects the threshold set of lane 0
     coef = set_default(VARIANT_LR).coef;
     y = '{20};
-    slicer_block(y, coef, 0, sym, err, flag);
+    slicer_block(y, coef, 0, sym, err, flag, rail);
     expect_equal("carry 0, y 20", sym[0], 3);
-    slicer_block(y, coef, 3, sym, err, flag);
+    slicer_block(y, coef, 3, sym, err, flag, rail);
     expect_equal("carry 3, y 20", sym[0], 1);
   endtask
 
@@ -331,6 +343,7 @@ module stg_ref_selftest;
   task automatic pd_scale_case(string name, coef_grp_t coef, int numerator, int denominator);
     int sym[];
     int err[];
+    bit rail[];
     int previous;
     int reference;
     int scale_part;
@@ -338,33 +351,89 @@ module stg_ref_selftest;
     coef_grp_t no_feedback;
     sym = new[PD_SCALE_LANES];
     err = new[PD_SCALE_LANES];
+    rail = new[PD_SCALE_LANES];
     no_feedback = coef;
     no_feedback.feedback = '0;
     for (int trial = 0; trial < PD_SCALE_TRIALS; trial++) begin
       exact = 1'b1;
-
-      // Lane 1 has no q term, so the carry and lanes 0 and 1 share one symbol to leave no scale
-      // part on that lane.
       previous = $urandom_range(0, 3);
       for (int k = 0; k < PD_SCALE_LANES; k++) begin
-        sym[k] = (k < 2) ? previous : $urandom_range(0, 3);
+        sym[k] = $urandom_range(0, 3);
+        rail[k] = 1'b0;
         reference = branch_ref(coef, previous, sym[k]);
         if ((numerator * reference) % denominator != 0) exact = 1'b0;
         err[k]   = numerator * reference / denominator;
         previous = sym[k];
       end
-      scale_part = pd_sum(sym, err, no_feedback);
+      scale_part = pd_sum(sym, err, rail, no_feedback);
       expect_equal($sformatf("%s trial %0d errors an exact scale", name, trial), exact, 1);
       expect_equal($sformatf("%s trial %0d scale part without q above 100", name, trial),
                    abs_value(scale_part) > 100, 1);
-      expect_equal($sformatf("%s trial %0d pd_sum", name, trial), pd_sum(sym, err, coef), 0);
+      expect_equal($sformatf("%s trial %0d pd_sum", name, trial), pd_sum(sym, err, rail, coef), 0);
     end
+  endtask
+
+  // LR reset references at g = 5/4 (+1.9 dB) through the slicer, so the outer ones rail. With
+  // every reference a multiple of 4 the errors are exact, and the masked sum has nothing to round.
+  task automatic pd_rail_case();
+    coef_grp_t coef;
+    int y[];
+    int data[];
+    int sym[];
+    int err[];
+    bit flag[];
+    bit rail[];
+    bit no_rail[];
+    int carry;
+    int previous;
+    int reference;
+    int rails;
+    longint unmasked_total;
+    coef = set_default(VARIANT_LR).coef;
+    y = new[PD_SCALE_LANES];
+    data = new[PD_SCALE_LANES];
+    no_rail = new[PD_SCALE_LANES];
+    unmasked_total = 0;
+    for (int trial = 0; trial < PD_SCALE_TRIALS; trial++) begin
+      carry = $urandom_range(0, 3);
+      previous = carry;
+      for (int k = 0; k < PD_SCALE_LANES; k++) begin
+        data[k]   = $urandom_range(0, 3);
+        reference = branch_ref(coef, previous, data[k]);
+        expect_equal($sformatf("+1.9 dB trial %0d lane %0d reference exact", trial, k),
+                     reference % 4, 0);
+        y[k] = int'(sat_signed(5 * reference / 4, Y_W));
+        no_rail[k] = 1'b0;
+        previous = data[k];
+      end
+      slicer_block(y, coef, carry, sym, err, flag, rail);
+      rails = 0;
+      for (int k = 0; k < PD_SCALE_LANES; k++) begin
+        expect_equal($sformatf("+1.9 dB trial %0d lane %0d decision", trial, k), sym[k], data[k]);
+        if (rail[k]) rails++;
+      end
+      expect_equal($sformatf("+1.9 dB trial %0d has railed lanes", trial), rails > 0, 1);
+      expect_equal($sformatf("+1.9 dB trial %0d pd_sum", trial), pd_sum(sym, err, rail, coef), 0);
+      unmasked_total += pd_sum(sym, err, no_rail, coef);
+    end
+
+    // About -12 a railed lane, 20 railed lanes a block
+    expect_equal("+1.9 dB mean pd_sum without the mask below -100",
+                 unmasked_total < -100 * PD_SCALE_TRIALS, 1);
   endtask
 
   task automatic test_pd_hand();
     coef_grp_t coef;
     int sym[] = '{3, 0, 1, 2};
     int err[] = '{5, -7, 2, 9};
+    bit rail[] = '{0, 0, 0, 0};
+    int y[] = '{-50, 10, 127, 70, -20, 40};
+    int expected_sym[] = '{1, 2, 3, 2, 1, 3};
+    int expected_err[] = '{10, -2, 43, 10, -8, -20};
+    int railed_sym[];
+    int railed_err[];
+    bit railed_flag[];
+    bit railed[];
 
     // Scale of the references
     coef = set_default(VARIANT_LR).coef;
@@ -374,12 +443,25 @@ module stg_ref_selftest;
     coef.feedback = FB_W'(20);
     pd_scale_case("SR tap 20, g - 1 = -1", coef, -1, 1);
     pd_scale_case("SR tap 20, g - 1 = 1", coef, 1, 1);
+    pd_rail_case();
 
-    // Four lanes
+    // Four lanes. pd_2 = -13, pd_3 = -11, q_2 = -15, q_3 = -25, and (45 * -40 + 64) >>> 7 = -14.
     coef.feedback = FB_W'(45);
-    expect_equal("four lanes, h 45", pd_sum(sym, err, coef), -44);
+    expect_equal("four lanes, h 45", pd_sum(sym, err, rail, coef), -38);
     coef.feedback = '0;
-    expect_equal("four lanes, h 0", pd_sum(sym, err, coef), -30);
+    expect_equal("four lanes, h 0", pd_sum(sym, err, rail, coef), -24);
+
+    // Six lanes with lane 2 at the rail, so k = 2 and 3 drop. pd_4 = 2, pd_5 = 44, q_4 = -34,
+    // q_5 = -28, and (64 * -62 + 64) >>> 7 = -31. Without the mask the sum would be -29.
+    coef = set_default(VARIANT_LR).coef;
+    slicer_block(y, coef, 0, railed_sym, railed_err, railed_flag, railed);
+    for (int k = 0; k < y.size(); k++) begin
+      expect_equal($sformatf("railed block lane %0d decision", k), railed_sym[k], expected_sym[k]);
+      expect_equal($sformatf("railed block lane %0d error", k), railed_err[k], expected_err[k]);
+      expect_equal($sformatf("railed block lane %0d rail", k), railed[k], k == 2);
+    end
+    expect_equal("six lanes, lane 2 railed, h 64", pd_sum(railed_sym, railed_err, railed, coef),
+                 15);
   endtask
 
   task automatic test_decode_hand();
