@@ -41,23 +41,27 @@ module slicer_fv
   sym_t [LANES-1:0] out_sym;
   err_t [LANES-1:0] out_err;
   logic [LANES-1:0] out_flag;
+  logic [LANES-1:0] out_rail;
+  fb_t              out_feedback;
 
   stg_slicer_flat #(
       .LANES(LANES)
   ) u_slicer (
-      .clk_dsp  (clk_dsp),
-      .rst_dsp_n(rst_dsp_n),
-      .in_valid (in_valid),
-      .in_tag   (in_tag),
-      .in_data  (in_data),
-      .set0     (dut_set0),
-      .set1     (dut_set1),
-      .work_tag (work_tag),
-      .out_valid(out_valid),
-      .out_tag  (out_tag),
-      .out_sym  (out_sym),
-      .out_err  (out_err),
-      .out_flag (out_flag)
+      .clk_dsp     (clk_dsp),
+      .rst_dsp_n   (rst_dsp_n),
+      .in_valid    (in_valid),
+      .in_tag      (in_tag),
+      .in_data     (in_data),
+      .set0        (dut_set0),
+      .set1        (dut_set1),
+      .work_tag    (work_tag),
+      .out_valid   (out_valid),
+      .out_tag     (out_tag),
+      .out_sym     (out_sym),
+      .out_err     (out_err),
+      .out_flag    (out_flag),
+      .out_rail    (out_rail),
+      .out_feedback(out_feedback)
   );
 
   // INPUT HISTORY
@@ -95,6 +99,7 @@ module slicer_fv
         a_sym : assert (out_sym == sym_h[LAT_SLICER]);
         a_err : assert (out_err == '0);
         a_flag : assert (out_flag == {LANES{DISTANCE < margin_h[LAT_SLICER]}});
+        a_rail : assert (out_rail == '0);
       end
     end
   end

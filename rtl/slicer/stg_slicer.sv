@@ -14,6 +14,8 @@ module stg_slicer
   localparam int unsigned STATES = 4;
   localparam int unsigned THRESHOLDS = STATES - 1;
   localparam int unsigned BOUND_W = REF_W + 1;
+  localparam y_t Y_MIN = {1'b1, {(Y_W - 1) {1'b0}}};
+  localparam y_t Y_MAX = {1'b0, {(Y_W - 1) {1'b1}}};
 
   typedef logic [STATES-1:0][THRESHOLDS-1:0][BOUND_W-1:0] bounds_t;
 
@@ -30,6 +32,7 @@ module stg_slicer
   localparam int unsigned LANE_GROUPS = (LANES + GROUP_LANES - 1) / GROUP_LANES;
   logic valid_1;
   logic tag_1;
+  fb_t feedback_1;
   y_t [LANES-1:0] sample_1;
   ref_t [LANE_GROUPS-1:0][STATES-1:0][STATES-1:0] refs_1;
   ref_t [LANE_GROUPS-1:0][STATES-1:0][THRESHOLDS-1:0] thresholds_1;
@@ -47,9 +50,11 @@ module stg_slicer
   // Stage 2 registers, indexed by the carry
   logic valid_2;
   logic tag_2;
+  fb_t feedback_2;
   sym_t [LANES-1:0][STATES-1:0] decision_2;
   err_t [LANES-1:0][STATES-1:0] error_2;
   logic [LANES-1:0][STATES-1:0] flag_2;
+  logic [LANES-1:0] rail_2;
 
   // Decision carry, one copy per group of lanes
   logic previous_valid;  // FFE block before the one in stage 2 was valid
@@ -85,7 +90,8 @@ module stg_slicer
   end
 
   always_ff @(posedge clk_dsp) begin
-    sample_1 <= in_blk.data;
+    sample_1   <= in_blk.data;
+    feedback_1 <= feedback;
   end
 
   // Every group of lanes reads its own copy to bound the fanout of a register bit. The keep
@@ -154,9 +160,13 @@ module stg_slicer
   end
 
   always_ff @(posedge clk_dsp) begin
+    feedback_2 <= feedback_1;
     decision_2 <= prefix;
     error_2 <= carry_error;
     flag_2 <= carry_flag;
+    for (int k = 0; k < LANES; k++) begin
+      rail_2[k] <= (sample_1[k] == Y_MIN) || (sample_1[k] == Y_MAX);
+    end
   end
 
   // STAGE 3
@@ -185,10 +195,12 @@ module stg_slicer
   end
 
   always_ff @(posedge clk_dsp) begin
+    out_dec.feedback <= feedback_2;
     for (int k = 0; k < LANES; k++) begin
       out_dec.sym[k]  <= decision_2[k][carry[k/GROUP_LANES]];
       out_dec.err[k]  <= error_2[k][carry[k/GROUP_LANES]];
       out_dec.flag[k] <= flag_2[k][carry[k/GROUP_LANES]];
+      out_dec.rail[k] <= rail_2[k];
     end
   end
 
