@@ -1046,28 +1046,27 @@ For each slicer block, with decisions d, errors e and rail flags of the slicer:
 
    v_k    = 0 if rail_k or rail_{k-1}, else 1
    pd_k   = v_k * (e_k * a(d_{k-1}) - e_{k-1} * a(d_k))        k = 2 .. LANES-1
-   q_k    = v_k * (e_k * a(d_{k-2}) - e_{k-1} * a(d_{k-1}))    k = 2 .. LANES-1
-   pd_sum = sum of pd_k + ((h * sum of q_k + 64) >>> 7)        20 bits signed
+   g_k    = v_k * e_{k-1} * a(d_{k-1})                         k = 2 .. LANES-1
+   pd_sum = sum of pd_k - ((h * sum of g_k + 64) >>> 7)        20 bits signed
    c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
 Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
 The rail flags act on the two sums alone, and the closed count, the adaptation and the
-monitors use the errors of every lane.
-``h`` is the feedback tap that the slicer used for the block, which an adaptation update
-may have changed in the set since. ``c`` is the
+monitors use the errors of every lane. ``h`` is the feedback tap that the slicer used for
+the block, which an adaptation update may have changed in the set since. ``c`` is the
 closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other clock-recovery
 field come from the set named by the block's tag.
 
 The second sum makes the detector blind to the scale of the signal against the references.
-With ``r_k = r(d_{k-1}, d_k)`` and levels close to ``lambda * a(d)``, ``pd_k + (h / 128) *
-q_k`` is ``1 / lambda`` times ``e_k * r_{k-1} - e_{k-1} * r_k``, and when the signal is
-``g`` times the references the errors ``(g - 1) * r_k`` cancel in it on every lane. The
-first sum alone would carry ``5 * (g - 1) * lambda * h / 128`` a lane, -12.3 at -2 dB with
-the LR reset values (about -1,960 at 160 lanes), and the loop would move its sampling point
-until the S-curve cancelled that. A sample at the rail breaks the cancellation, so its terms
-are left out. The zero at the eye stays where it was with matched levels, and in LR the
-slope of the detector there rises by about 14 percent. Wrong decisions still bias the
-detector, by about a fifth of the uncorrected bias at -2 dB in LR.
+With levels ``lambda * a(d)`` and the pulse samples ``H_j`` at the FFE output, the mean of
+``pd_k`` is ``5 * (H_1 - H_{-1} - (h / 128) * lambda)`` a lane and that of ``g_k`` is ``5 *
+(H_0 - lambda)``, so the zero of ``pd_sum`` is ``H_1 - H_{-1} = (h / 128) * H_0``. It is the
+zero of the first sum alone when the levels match the main cursor, and it does not move when
+the signal is ``g`` times the references. The first sum alone would carry ``5 * (g - 1) *
+lambda * h / 128`` a lane, -12.3 at -2 dB with the LR reset values (about -1,960 at 160
+lanes), and the loop would move its sampling point until the S-curve cancelled that. A
+sample at the rail breaks the measure, so its terms are left out. Wrong decisions still
+bias the detector, and the scale error adds a part of zero mean to its noise.
 
 A block captured on input edge n is at the loop filter input on the cycle that ends with
 edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
