@@ -48,20 +48,20 @@ module stg_cdr_chk
   function automatic longint detector(sym_t [LANES-1:0] sym, err_t [LANES-1:0] err,
                                       logic [LANES-1:0] rail, fb_t feedback);
     longint pd;
-    longint q;
+    longint g;
     longint now;
     longint last;
     pd = 0;
-    q  = 0;
+    g  = 0;
     for (int k = 2; k < LANES; k++) begin
       now  = longint'(err[k]);
       last = longint'(err[k-1]);
       if (!rail[k] && !rail[k-1]) begin
         pd += now * sym_value(sym[k-1]) - last * sym_value(sym[k]);
-        q += now * sym_value(sym[k-2]) - last * sym_value(sym[k-1]);
+        g += last * sym_value(sym[k-1]);
       end
     end
-    return pd + ((longint'(feedback) * q + 64) >>> 7);
+    return pd - ((longint'(feedback) * g + 64) >>> 7);
   endfunction
 
   function automatic int closed_count(err_t [LANES-1:0] err, set_t set);
