@@ -586,18 +586,17 @@ package stg_ref_pkg;
   // coef is the set the slicer read for the block, so h is the tap it used
   function automatic int pd_sum(int sym[], int err[], bit rail[], coef_grp_t coef);
     longint sum;
-    longint q_sum;
+    longint g_sum;
     longint feedback;
     sum = 0;
-    q_sum = 0;
+    g_sum = 0;
     feedback = longint'($signed(coef.feedback));
     for (int k = PD_FIRST; k < sym.size(); k++) begin
       if (rail[k] || rail[k-1]) continue;
       sum += longint'(err[k]) * symbol_value(sym[k-1]) - longint'(err[k-1]) * symbol_value(sym[k]);
-      q_sum += longint'(err[k]) * symbol_value(sym[k-2]) -
-          longint'(err[k-1]) * symbol_value(sym[k-1]);
+      g_sum += longint'(err[k-1]) * symbol_value(sym[k-1]);
     end
-    return int'(sum + ((feedback * q_sum + (1 << (FB_FRAC - 1))) >>> FB_FRAC));
+    return int'(sum - ((feedback * g_sum + (1 << (FB_FRAC - 1))) >>> FB_FRAC));
   endfunction
 
   // Closed count c: lanes 0 to 15 whose error magnitude exceeds eye_thr

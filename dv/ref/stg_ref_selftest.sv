@@ -7,7 +7,23 @@ module stg_ref_selftest;
   localparam int unsigned RANDOM_WINDOWS = 3000;
   localparam int unsigned CONV_BLOCKS = 12;
   localparam int PD_SCALE_LANES = 160;
-  localparam int PD_SCALE_TRIALS = 20;
+  localparam int PD_SCALE_BLOCKS = 200;
+
+  // DETECTOR TOLERANCES
+
+  // Errors an exact scale of linear references leave -(g-1)*lambda*beta*a_{k-2}*(a_k +
+  // beta*a_{k-1}) a lane, uncorrelated between lanes with a variance of 25*((g-1)*lambda*beta)^2
+  // * (1 + beta^2). The bounds are five standard deviations of the mean of 200 blocks of 158
+  // terms: LR (g-1)*lambda*beta = 3 and beta = 1/2 give 14.9, SR tap 20 at g-1 = 1 gives 22.5.
+  localparam longint PD_TOL_LR = 75;
+  localparam longint PD_TOL_SR = 113;
+
+  // At +1.9 dB the mask leaves a mean of 158 * 27/64 = 66.7 and a standard deviation of 10.4 for
+  // the mean, both by enumeration of the kept patterns. Without the mask every railed lane, an
+  // eighth of them, adds about -11.25, or -222 a block.
+  localparam longint PD_MEAN_RAIL = 67;
+  localparam longint PD_TOL_RAIL = 52;
+  localparam longint PD_MEAN_UNMASKED = -222;
 
   // Scenarios that drive the top-level model as the testbench would
   class stg_ref_scenario #(
@@ -339,22 +355,27 @@ module stg_ref_selftest;
     expect_equal("carry 3, y 20", sym[0], 1);
   endtask
 
-  // Errors of numerator / denominator times the branch references of a random block
-  task automatic pd_scale_case(string name, coef_grp_t coef, int numerator, int denominator);
+  // Errors of numerator / denominator times the branch references of random blocks
+  task automatic pd_scale_case(string name, coef_grp_t coef, int numerator, int denominator,
+                               int tolerance);
     int sym[];
     int err[];
     bit rail[];
     int previous;
     int reference;
-    int scale_part;
     bit exact;
+    longint total;
+    longint first_total;
+    longint first_expected;
     coef_grp_t no_feedback;
     sym = new[PD_SCALE_LANES];
     err = new[PD_SCALE_LANES];
     rail = new[PD_SCALE_LANES];
     no_feedback = coef;
     no_feedback.feedback = '0;
-    for (int trial = 0; trial < PD_SCALE_TRIALS; trial++) begin
+    total = 0;
+    first_total = 0;
+    for (int block = 0; block < PD_SCALE_BLOCKS; block++) begin
       exact = 1'b1;
       previous = $urandom_range(0, 3);
       for (int k = 0; k < PD_SCALE_LANES; k++) begin
@@ -365,16 +386,23 @@ module stg_ref_selftest;
         err[k]   = numerator * reference / denominator;
         previous = sym[k];
       end
-      scale_part = pd_sum(sym, err, rail, no_feedback);
-      expect_equal($sformatf("%s trial %0d errors an exact scale", name, trial), exact, 1);
-      expect_equal($sformatf("%s trial %0d scale part without q above 100", name, trial),
-                   abs_value(scale_part) > 100, 1);
-      expect_equal($sformatf("%s trial %0d pd_sum", name, trial), pd_sum(sym, err, rail, coef), 0);
+      expect_equal($sformatf("%s block %0d errors an exact scale", name, block), exact, 1);
+      total += pd_sum(sym, err, rail, coef);
+      first_total += pd_sum(sym, err, rail, no_feedback);
     end
+
+    // Mean of the first sum, 5 * (g - 1) * lambda * beta a lane
+    first_expected = 5 * longint'(numerator) * $signed(coef.level[2]) * $signed(coef.feedback) *
+        (PD_SCALE_LANES - PD_FIRST) / (longint'(denominator) << FB_FRAC);
+    expect_equal($sformatf("%s mean pd_sum within %0d", name, tolerance),
+                 abs_value(total) <= longint'(tolerance) * PD_SCALE_BLOCKS, 1);
+    expect_equal($sformatf("%s mean of the first sum within 1/8 of %0d", name, first_expected),
+                 8 * abs_value(first_total - first_expected * PD_SCALE_BLOCKS) <=
+                 abs_value(first_expected) * PD_SCALE_BLOCKS, 1);
   endtask
 
   // LR reset references at g = 5/4 (+1.9 dB) through the slicer, so the outer ones rail. With
-  // every reference a multiple of 4 the errors are exact, and the masked sum has nothing to round.
+  // every reference a multiple of 4 the errors of the other lanes are exact.
   task automatic pd_rail_case();
     coef_grp_t coef;
     int y[];
@@ -388,19 +416,21 @@ module stg_ref_selftest;
     int previous;
     int reference;
     int rails;
+    longint masked_total;
     longint unmasked_total;
     coef = set_default(VARIANT_LR).coef;
     y = new[PD_SCALE_LANES];
     data = new[PD_SCALE_LANES];
     no_rail = new[PD_SCALE_LANES];
+    masked_total = 0;
     unmasked_total = 0;
-    for (int trial = 0; trial < PD_SCALE_TRIALS; trial++) begin
+    for (int block = 0; block < PD_SCALE_BLOCKS; block++) begin
       carry = $urandom_range(0, 3);
       previous = carry;
       for (int k = 0; k < PD_SCALE_LANES; k++) begin
         data[k]   = $urandom_range(0, 3);
         reference = branch_ref(coef, previous, data[k]);
-        expect_equal($sformatf("+1.9 dB trial %0d lane %0d reference exact", trial, k),
+        expect_equal($sformatf("+1.9 dB block %0d lane %0d reference exact", block, k),
                      reference % 4, 0);
         y[k] = int'(sat_signed(5 * reference / 4, Y_W));
         no_rail[k] = 1'b0;
@@ -409,17 +439,23 @@ module stg_ref_selftest;
       slicer_block(y, coef, carry, sym, err, flag, rail);
       rails = 0;
       for (int k = 0; k < PD_SCALE_LANES; k++) begin
-        expect_equal($sformatf("+1.9 dB trial %0d lane %0d decision", trial, k), sym[k], data[k]);
+        expect_equal($sformatf("+1.9 dB block %0d lane %0d decision", block, k), sym[k], data[k]);
         if (rail[k]) rails++;
       end
-      expect_equal($sformatf("+1.9 dB trial %0d has railed lanes", trial), rails > 0, 1);
-      expect_equal($sformatf("+1.9 dB trial %0d pd_sum", trial), pd_sum(sym, err, rail, coef), 0);
+      expect_equal($sformatf("+1.9 dB block %0d has railed lanes", block), rails > 0, 1);
+      masked_total += pd_sum(sym, err, rail, coef);
       unmasked_total += pd_sum(sym, err, no_rail, coef);
     end
 
-    // About -12 a railed lane, 20 railed lanes a block
-    expect_equal("+1.9 dB mean pd_sum without the mask below -100",
-                 unmasked_total < -100 * PD_SCALE_TRIALS, 1);
+    // The mask keeps 50 of the 64 patterns of d_{k-2} .. d_k, and over those the scale part
+    // has a mean of 0.42 a lane, so the masked sum is not centred on zero.
+    expect_equal($sformatf("+1.9 dB mean pd_sum within %0d of %0d", PD_TOL_RAIL, PD_MEAN_RAIL),
+                 abs_value(masked_total - PD_MEAN_RAIL * PD_SCALE_BLOCKS) <=
+                 PD_TOL_RAIL * PD_SCALE_BLOCKS, 1);
+    expect_equal($sformatf("+1.9 dB mean pd_sum without the mask within %0d of %0d", PD_TOL_LR,
+                           PD_MEAN_UNMASKED), abs_value(
+                 unmasked_total - PD_MEAN_UNMASKED * PD_SCALE_BLOCKS) <=
+                 PD_TOL_LR * PD_SCALE_BLOCKS, 1);
   endtask
 
   task automatic test_pd_hand();
@@ -430,6 +466,7 @@ module stg_ref_selftest;
     int y[] = '{-50, 10, 127, 70, -20, 40};
     int expected_sym[] = '{1, 2, 3, 2, 1, 3};
     int expected_err[] = '{10, -2, 43, 10, -8, -20};
+    bit no_rail[] = '{0, 0, 0, 0, 0, 0};
     int railed_sym[];
     int railed_err[];
     bit railed_flag[];
@@ -437,22 +474,26 @@ module stg_ref_selftest;
 
     // Scale of the references
     coef = set_default(VARIANT_LR).coef;
-    pd_scale_case("LR reset, g - 1 = -1/4", coef, -1, 4);
-    pd_scale_case("LR reset, g - 1 = 1/4", coef, 1, 4);
+    pd_scale_case("LR reset, g - 1 = -1/4", coef, -1, 4, PD_TOL_LR);
+    pd_scale_case("LR reset, g - 1 = 1/4", coef, 1, 4, PD_TOL_LR);
     coef = set_default(VARIANT_SR).coef;
     coef.feedback = FB_W'(20);
-    pd_scale_case("SR tap 20, g - 1 = -1", coef, -1, 1);
-    pd_scale_case("SR tap 20, g - 1 = 1", coef, 1, 1);
+    pd_scale_case("SR tap 20, g - 1 = -1", coef, -1, 1, PD_TOL_SR);
+    pd_scale_case("SR tap 20, g - 1 = 1", coef, 1, 1, PD_TOL_SR);
     pd_rail_case();
 
-    // Four lanes. pd_2 = -13, pd_3 = -11, q_2 = -15, q_3 = -25, and (45 * -40 + 64) >>> 7 = -14.
+    // Four lanes. pd_2 = -13, pd_3 = -11, g_2 = 21, g_3 = -2, and (45 * 19 + 64) >>> 7 = 7.
+    // A tap of -45 gives (-855 + 64) >>> 7 = -7.
     coef.feedback = FB_W'(45);
-    expect_equal("four lanes, h 45", pd_sum(sym, err, rail, coef), -38);
+    expect_equal("four lanes, h 45", pd_sum(sym, err, rail, coef), -31);
+    coef.feedback = FB_W'(-45);
+    expect_equal("four lanes, h -45", pd_sum(sym, err, rail, coef), -17);
     coef.feedback = '0;
     expect_equal("four lanes, h 0", pd_sum(sym, err, rail, coef), -24);
 
-    // Six lanes with lane 2 at the rail, so k = 2 and 3 drop. pd_4 = 2, pd_5 = 44, q_4 = -34,
-    // q_5 = -28, and (64 * -62 + 64) >>> 7 = -31. Without the mask the sum would be -29.
+    // Six lanes with lane 2 at the rail, so k = 2 and 3 drop. pd_4 = 2, pd_5 = 44, g_4 = 10,
+    // g_5 = 8, and (64 * 18 + 64) >>> 7 = 9. Without the mask pd_2 = 49, pd_3 = -13, g_2 = -2,
+    // g_3 = 129, and the sum is 82 - ((64 * 145 + 64) >>> 7) = 9.
     coef = set_default(VARIANT_LR).coef;
     slicer_block(y, coef, 0, railed_sym, railed_err, railed_flag, railed);
     for (int k = 0; k < y.size(); k++) begin
@@ -461,7 +502,8 @@ module stg_ref_selftest;
       expect_equal($sformatf("railed block lane %0d rail", k), railed[k], k == 2);
     end
     expect_equal("six lanes, lane 2 railed, h 64", pd_sum(railed_sym, railed_err, railed, coef),
-                 15);
+                 37);
+    expect_equal("six lanes, no mask, h 64", pd_sum(railed_sym, railed_err, no_rail, coef), 9);
   endtask
 
   task automatic test_decode_hand();
