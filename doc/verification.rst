@@ -423,6 +423,20 @@ Corner cases
        locked and lock holds
      - ``sr160_agc_step_down_seed3``
      - 
+   * - LR line level step of -2 dB in TRACK, the data rule alone (``+step_checks=data``): the
+       output stays at one delay with no sink slip and every block compared from the step. The
+       full test stays in the suite.
+     - ``lr160_agc_step_down_data``
+     - 
+   * - LR line level step of +2 dB in TRACK, the data rule alone, with the full test kept
+     - ``lr160_agc_step_up_data``
+     - 
+   * - SR line level step of -2 dB with seed 3, the data rule alone, with the full test kept
+     - ``sr160_agc_step_down_data``
+     - 
+   * - LR line level step of -2 dB at 16 lanes, the data rule alone, with the full test kept
+     - ``lr16_agc_step_down_data``
+     - 
 
 Features
 --------

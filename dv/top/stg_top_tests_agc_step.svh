@@ -120,7 +120,9 @@ endtask
 // STEP_BURST_ERRORS wrong, and the errors of the STEP_WINDOW cycles that follow STEP_AGC_LIMIT must
 // be at most STEP_SER_RATIO times those of the same span before the step. With about 1,000 errors a
 // window the ratio of two equal windows has a standard deviation of about 4.5 percent, or 6.3
-// percent when errors come in pairs, so the limit lies about four deviations above one.
+// percent when errors come in pairs, so the limit lies about four deviations above one. With
+// +step_checks=data only the output is judged, at one delay with every block compared from the
+// step.
 task automatic test_agc_step();
   /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
@@ -139,6 +141,8 @@ task automatic test_agc_step();
   longint              checked_errors;
   longint              checked_symbols;
   longint              step_edge;
+  longint              step_symbols;
+  string               checks;
   longint              noise_edge;
   longint              noise_symbols;
   longint              slips_before;
@@ -162,6 +166,9 @@ task automatic test_agc_step();
   logic         [31:0] status;
   ctrl_grp_t           ctrl;
   if (!$value$plusargs("step_db=%f", step_db)) step_db = 2.0;
+  if (!$value$plusargs("step_checks=%s", checks)) checks = "all";
+  expect_that(checks == "all" || checks == "data", $sformatf(
+              "+step_checks=%s is all or data", checks));
   watchdog_limit = 2 * (BRINGUP_LIMIT + SIGNAL_SLACK) + STEP_NOISE_SETTLE + 2 * STEP_WINDOW +
       STEP_AGC_LIMIT + 40000;
   seq_measure_target(taps);
@@ -204,6 +211,7 @@ task automatic test_agc_step();
   vga_before = int'(vga_code);
   channel.amplitude = 10.0 ** (step_db / 20.0);
   step_edge = cycle;
+  step_symbols = sink.symbols;
   restoring = (step_db > 0.0) ? -1 : 1;
   $display("line level %0.1f dB at edge %0d, vga_code %0d", step_db, step_edge, vga_before);
   path.push_back(vga_before);
@@ -237,6 +245,19 @@ task automatic test_agc_step();
   step_burst_on = 1'b0;
   slips_counted = model.slips_late + model.slips_early - slips_before;
   irq_status(status);
+
+  // Data rule alone
+  if (checks == "data") begin
+    $display("data: %0d symbols compared in %0d cycles from the step, %0d symbol slips, delay %0d to %0d",
+             sink.symbols - step_symbols, cycle - step_edge, sink.slips, delay, sink.delay);
+    expect_that(sink.aligned && sink.slips == 0 && sink.delay == delay, $sformatf(
+                "output at one delay: %0d symbol slips, delay %0d to %0d", sink.slips, delay,
+                sink.delay));
+    expect_that(sink.symbols - step_symbols >= (cycle - step_edge - 4) * LANES, $sformatf(
+                "every block compared from the step to the end: %0d symbols in %0d cycles",
+                sink.symbols - step_symbols, cycle - step_edge));
+    return;
+  end
 
   // Settled from the change after which every code lies within one of the last
   settled_at = 0;
