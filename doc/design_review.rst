@@ -670,8 +670,8 @@ and the revision went to RTL with these fixes.
    48 LSB at ``mu_fb`` 0).", "The slicer passes the tap it used on with the block.",
    "top-level model comparison on every cycle"
    "SN-5", "low", "In LR the slope of the detector at the eye rises by about 14 percent, so
-   the loop gains are not unchanged as the revision stated.", "Stated in the specification.
-   The tracking jitter and noise tests run at the new slope.", "``*160_cdr_noise_track_*``,
+   the loop gains are not unchanged as the revision stated.", "The amended form has a
+   rise of its own (SN-10).", "``*160_cdr_noise_track_*``,
    ``cdr_*160_track_jitter_*``"
    "SN-6", "low", "The revision gave +15.2 a lane at +2 dB. The formula gives +15.5, and with the
    clip the bias before the revision is about +12.3.", "The specification gives the -2 dB
@@ -682,11 +682,35 @@ and the revision went to RTL with these fixes.
    detector. The level step tests measure what it leaves.", "``*160_agc_step_*``,
    ``*16_agc_step_*``"
 
-The reviewer recomputed and found to hold: the bias of ``5 * (g - 1) * lambda * h / 128`` a
-lane (-12.3 at -2 dB, -1,962 at 160 lanes), the exact cancellation of the two sums on every
-lane with linear levels and correct decisions, the zero ``H_1 - H_{-1} = (h / 128) * (H_0 -
-H_2)``, a detector noise 1.25 times in variance in LR, and the range of ``pd_sum`` (at most
-243,456 at 160 lanes, within 20 bits).
+   "SN-8", "high", "A study of the first form at 160 lanes held the output delay in every
+   level-step run but slowed two LR channel bring-ups past 16,384 cycles (18,176 and 18,688)
+   and left ``cdr_lr160_agc_bringup_24db_m200`` unlocked, because its zero ``H_1 - H_{-1} =
+   (h / 128) * (H_0 - H_2)`` moves with the second postcursor while the FFE holds its preset
+   taps.", "The second sum keeps only the main-cursor error, ``g_k = e_{k-1} * a(d_{k-1})``,
+   subtracted. The zero is then ``H_1 - H_{-1} = (h / 128) * H_0``, which is today's zero
+   whenever the levels match the main cursor. The scale part no longer cancels on every lane
+   but has zero mean (173 a block rms at -2 dB in LR).", "``*160_seq_channel_*``,
+   ``cdr_lr160_agc_bringup_*``, ``ref_selftest`` (``pd_hand``)"
+   "SN-9", "medium", "In LR the second sum is not zero away from the eye, where the main
+   cursor is small: in the reviewer's model of the preset taps the false zeros at 2.9 and 5.2
+   merge into one stable zero at 10.1 (mean ``c`` 7.3), and new zeros appear at 96.9 and 104.0.
+   The escape tests start on the old false zeros.", "``make sweep`` was run again and the
+   table of zeros and the escape start codes follow it. Lock stays safe, because every new
+   zero reads more closed lanes than ``lock_eye_thr``.", "``make sweep``, ``cdr_*_escape``"
+   "SN-10", "low", "The slope at the eye rises by about 11 percent in LR (43.6 against 39.3 per
+   code in the model), not the 14 percent of the first form.", "Stated in the
+   specification.", "``*160_cdr_noise_track_*``, ``cdr_*160_track_jitter_*``"
+   "SN-11", "low", "At +2 dB the rail mask leaves the scale part a mean of +0.44 a lane in LR
+   (about 0.3 code of phase) and -0.15 to -0.46 in SR.", "None needed.",
+   "``*160_agc_step_up``"
+
+SN-8 to SN-11 come from a second review of the amended form. The reviewers recomputed and
+found to hold: the bias of ``5 * (g - 1) * lambda * h / 128`` a lane (-12.3 at -2 dB, -1,962
+at 160 lanes), the zero of each form, that sign-sign adaptation drives the levels to the
+main cursor and ``h`` to ``H_1 / H_0``, so both forms and the first sum alone lock at
+``H_{-1} = 0`` in steady state, the residue of wrong decisions at -2 dB in LR (+1.5 to +1.9
+a lane against -8 to -9 for the first sum alone), a detector noise 1.125 times in variance
+in LR, and the range of ``pd_sum`` (at most 182,016 at 160 lanes, within 20 bits).
 
 Review of the eye hold during an AGC follow
 -------------------------------------------

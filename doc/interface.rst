@@ -1066,7 +1066,9 @@ the signal is ``g`` times the references. The first sum alone would carry ``5 * 
 lambda * h / 128`` a lane, -12.3 at -2 dB with the LR reset values (about -1,960 at 160
 lanes), and the loop would move its sampling point until the S-curve cancelled that. A
 sample at the rail breaks the measure, so its terms are left out. Wrong decisions still
-bias the detector, and the scale error adds a part of zero mean to its noise.
+bias the detector, and the scale error adds a part of zero mean to its noise. In LR the
+slope of the detector at the eye is about 11 percent steeper than that of the first sum
+alone.
 
 A block captured on input edge n is at the loop filter input on the cycle that ends with
 edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
