@@ -33,6 +33,7 @@ module stg_ref_selftest;
     localparam int DATA_LATENCY = int'(lat_data(VARIANT, LANES));
     localparam int LOOP_LATENCY = int'(lat_loop(VARIANT, LANES));
     localparam int FLIP_BLOCK = 255;  // first epoch boundary at the default 2^8 cycles
+    localparam int LOOP_SEARCH_BLOCKS = 200;
 
     stg_ref_model #(LANES, VARIANT) model;
     int tx_data[longint][];
@@ -116,64 +117,111 @@ module stg_ref_selftest;
       return "";
     endfunction
 
-    // pi_code stays 0 until the detector block reaches it after exactly the loop latency
+    // A pattern block against the same run without it: theta first differs after edge n + L - 2
+    // and pi_code after edge n + L - 1. The background moves the loop too, so only the
+    // difference of the two runs carries the latency.
     function string run_loop_timing();
+      stg_ref_model #(LANES, VARIANT) quiet;
       int pattern[];
       int zero[];
       int sym[];
       int err[];
       bit flag[];
       bit rail[];
-      int pd;
       int carry;
-      longint step;
-      longint theta;
+      longint background_step;
+      longint expected;
+      longint fraction;
       longint pattern_block;
-      logic [PI_W-1:0] expected;
+      longint theta_edge;
+      logic [THETA_W-1:0] quiet_theta[$];
+      logic [PI_W-1:0] quiet_code[$];
+      logic [THETA_W-1:0] seen;
       coef_grp_t coef;
+      quiet = new();
       pattern = new[LANES];
       zero = new[LANES];
-      pattern_block = 10;
       coef = set_default(VARIANT).coef;
       for (int lane = 0; lane < LANES; lane++) zero[lane] = 0;
 
-      // One step up from -64 to 63 after lane 1, where the detector sees it, or the mirror image
-      // when that moves theta by less than a code
-      for (int mirror = 0; mirror < 2; mirror++) begin
+      // Background step of a zero block after a zero block
+      slicer_block(zero, coef, 0, sym, err, flag, rail);
+      carry = sym[LANES-1];
+      slicer_block(zero, coef, carry, sym, err, flag, rail);
+      background_step = phase_step(pd_sum(sym, err, rail, coef));
+
+      // One step up from -64 to 63 after lane 1, or its mirror image if that one leaves theta
+      expected = 0;
+      for (int mirror = 0; mirror < 2 && expected == 0; mirror++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           pattern[lane] = ((lane < PD_FIRST) == (mirror == 0)) ? -64 : 63;
         end
-        slicer_block(zero, coef, 0, sym, err, flag, rail);
-        carry = sym[LANES-1];
         slicer_block(pattern, coef, carry, sym, err, flag, rail);
-        pd = pd_sum(sym, err, rail, coef);
-        step = clamp(
-            longint'(pd) <<< (16 - int'(gear_acq_default().kp)),
-            -(longint'(gear_acq_default().pmax) <<< PMAX_SHIFT),
-            longint'(gear_acq_default().pmax) <<< PMAX_SHIFT
-        );
-        theta = step & ((longint'(1) <<< THETA_W) - 1);
-        expected = PI_W'(theta >>> PHASE_FRAC);
-        if (expected != 0) break;
+        expected = phase_step(pd_sum(sym, err, rail, coef)) - background_step;
       end
-      if (expected == 0) return "pattern gives no code step";
+      if (expected == 0) return "pattern moves theta as the background does";
+      if (abs_value(expected) >= (longint'(1) <<< PHASE_FRAC)) return "pattern step above a code";
 
-      for (longint number = 0; number < pattern_block + LOOP_LATENCY + 2; number++) begin
+      // Background run alone
+      for (longint number = 0; number < LOOP_SEARCH_BLOCKS + LOOP_LATENCY; number++) begin
+        quiet.step(pack(zero), 5'(number), 1'b1, 1'b0);
+        if (quiet.errors.size() != 0) return quiet.errors[0];
+        quiet_theta.push_back(quiet.loop.theta);
+        quiet_code.push_back(quiet.exp_pi_code);
+      end
+
+      // Place the pattern where the difference carries theta over a code boundary, so pi_code
+      // must differ too
+      pattern_block = -1;
+      for (longint number = 10; number < LOOP_SEARCH_BLOCKS && pattern_block < 0; number++) begin
+        fraction = longint'(quiet_theta[number+LOOP_LATENCY-2][PHASE_FRAC-1:0]);
+        if (fraction + expected < 0 || fraction + expected >= (longint'(1) <<< PHASE_FRAC))
+          pattern_block = number;
+      end
+      if (pattern_block < 0) return "background never brings theta near a code boundary";
+      theta_edge = pattern_block + LOOP_LATENCY - 2;
+      expected &= (longint'(1) <<< THETA_W) - 1;
+
+      // Pattern run against the background run
+      for (longint number = 0; number <= theta_edge + 1; number++) begin
         if (number == pattern_block) model.step(pack(pattern), 5'(number), 1'b1, 1'b0);
         else model.step(pack(zero), 5'(number), 1'b1, 1'b0);
-        if (number < pattern_block + LOOP_LATENCY - 1 && model.exp_pi_code != 0) begin
-          return $sformatf("pi_code %0d after edge %0d, before the loop latency", model.exp_pi_code,
+        if (model.errors.size() != 0) return model.errors[0];
+        seen = model.loop.theta - quiet_theta[number];
+        if (number < theta_edge && seen != 0) begin
+          return $sformatf("theta differs by %0d after edge %0d, before the loop latency", seen,
                            number);
         end
-        if (number == pattern_block + LOOP_LATENCY - 1 && model.exp_pi_code != expected) begin
-          return $sformatf("pi_code %0d after edge %0d, expected %0d", model.exp_pi_code, number,
+        if (number == theta_edge && longint'(seen) != expected) begin
+          return $sformatf("theta differs by %0d after edge %0d, expected %0d", seen, number,
                            expected);
+        end
+        if (number <= theta_edge && model.exp_pi_code != quiet_code[number]) begin
+          return $sformatf(
+              "pi_code %0d against %0d after edge %0d, before the loop latency",
+              model.exp_pi_code,
+              quiet_code[number],
+              number
+          );
+        end
+        if (number == theta_edge + 1 && model.exp_pi_code == quiet_code[number]) begin
+          return $sformatf("pi_code %0d in both runs after edge %0d", model.exp_pi_code, number);
         end
       end
       return "";
     endfunction
 
-    // Windows of one block on a constant signal, so pd_in is 0. With the eye open, lock rises
+    // Proportional step p of a detector sum in the acquisition gear
+    function longint phase_step(int pd);
+      return clamp(
+          longint'(pd) <<< (16 - int'(gear_acq_default().kp)),
+          -(longint'(gear_acq_default().pmax) <<< PMAX_SHIFT),
+          longint'(gear_acq_default().pmax) <<< PMAX_SHIFT
+      );
+    endfunction
+
+    // Windows of one block on a constant signal with h = 0, so pd_in is 0 (the second detector sum
+    // of an LR channel would not vanish on it). With the eye open, lock rises
     // on edge n + L - 1 for the second good window ending on edge n; with it closed, a ramp starts
     // on edge n + L - 1 and first moves theta with block n + 3.
     function string run_lock_timing(bit closed_eye);
@@ -186,6 +234,7 @@ module stg_ref_selftest;
         model.sets[tag].ctrl.lock_good = 2'd1;
         model.sets[tag].ctrl.eye_thr = closed_eye ? 8'd0 : 8'd127;
         model.sets[tag].gear.faid_en = 1'b1;
+        model.sets[tag].coef.feedback = '0;
       end
       first = longint'(ffe_span(VARIANT, LANES)) + 1;
       for (longint number = 0; number <= first + LOOP_LATENCY + 1; number++) begin
