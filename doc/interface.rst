@@ -1066,7 +1066,9 @@ the signal is ``g`` times the references. The first sum alone would carry ``5 * 
 lambda * h / 128`` a lane, -12.3 at -2 dB with the LR reset values (about -1,960 at 160
 lanes), and the loop would move its sampling point until the S-curve cancelled that. A
 sample at the rail breaks the measure, so its terms are left out. Wrong decisions still
-bias the detector, and the scale error adds a part of zero mean to its noise. In LR the
+bias the detector (about +1.5 to +1.9 a lane at -2 dB in LR), and the scale error adds to
+its noise a part whose mean is zero while no lane rails (+0.44 a lane at +2 dB in LR, where
+the outer references rail). In LR the
 slope of the detector at the eye is about 11 percent steeper than that of the first sum
 alone.
 
