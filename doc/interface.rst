@@ -901,7 +901,7 @@ block, or level index 0 when the previous FFE block was invalid. The unit also p
    rail_k = y_k is -128 or 127
 
 The slicer reads COEF when the block enters it and passes the feedback tap it used on with
-the block; the clock recovery reads GEAR and CTRL at its third stage, with the detector sum. In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
+the block, which the LR detector reads; the clock recovery reads GEAR and CTRL at its third stage, with the detector sum. In SR the decisions are the data. In LR they feed the clock recovery, the adaptation
 engine and the data path when the MLSE is off; ``flag_k`` is then the reliability flag.
 The hardware composes per-lane maps from the previous decision to the current one with a
 parallel prefix, so the only loop across cycles is one 4:1 select.
@@ -1047,13 +1047,14 @@ For each slicer block, with decisions d, errors e and rail flags of the slicer:
    v_k    = 0 if rail_k or rail_{k-1}, else 1
    pd_k   = v_k * (e_k * a(d_{k-1}) - e_{k-1} * a(d_k))        k = 2 .. LANES-1
    g_k    = v_k * e_{k-1} * a(d_{k-1})                         k = 2 .. LANES-1
-   pd_sum = sum of pd_k - ((h * sum of g_k + 64) >>> 7)        20 bits signed
+   pd_sum = sum of pd_k - ((h * sum of g_k + 64) >>> 7)        20 bits signed, LR
+   pd_sum = sum of pd_k                                        20 bits signed, SR
    c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
 Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
 The rail flags act on the two sums alone, and the closed count, the adaptation and the
-monitors use the errors of every lane. ``h`` is the feedback tap that the slicer used for
-the block, which an adaptation update may have changed in the set since. ``c`` is the
+monitors use the errors of every lane. ``h`` is alpha as the slicer used it for the block,
+which an adaptation update may have changed in the set since. ``c`` is the
 closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other clock-recovery
 field come from the set named by the block's tag.
 
@@ -1071,6 +1072,11 @@ its noise a part whose mean is zero while no lane rails (+0.44 a lane at +2 dB i
 the outer references rail). In LR the
 slope of the detector at the eye is about 11 percent steeper than that of the first sum
 alone.
+
+SR has no second sum. Its feedback tap is a DFE tap, 10 to 12 at the presets, so the first
+sum alone carries about 2.7 a lane at -2 dB, and from a cursor-only FFE the tap rises to 80
+while the FFE converges, where the second sum moved the zero with it and the learning curve
+rose again (``sr160_adapt_loop_sr_p200ppm``).
 
 A block captured on input edge n is at the loop filter input on the cycle that ends with
 edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
