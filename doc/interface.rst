@@ -1074,7 +1074,7 @@ slope of the detector at the eye is about 11 percent steeper than that of the fi
 alone.
 
 SR has no second sum. Its feedback tap is a DFE tap, 10 to 12 at the presets, so the first
-sum alone carries about 2.7 a lane at -2 dB, and from a cursor-only FFE the tap rises to 80
+sum alone carries about 3 a lane at -2 dB, and from a cursor-only FFE the tap rises to 80
 while the FFE converges, where the second sum moved the zero with it and the learning curve
 rose again (``sr160_adapt_loop_sr_p200ppm``).
 
