@@ -2,7 +2,8 @@
 module stg_cdr
   import stg_pkg::*;
 #(
-    parameter int unsigned LANES = 160
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
@@ -42,7 +43,8 @@ module stg_cdr
   assign eye_thr = in_dec.tag ? sets.set1.ctrl.eye_thr : sets.set0.ctrl.eye_thr;
 
   stg_cdr_pd #(
-      .LANES(LANES)
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
   ) u_pd (
       .clk_dsp(clk_dsp),
       .rst_dsp_n(rst_dsp_n),

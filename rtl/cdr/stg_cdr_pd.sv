@@ -1,8 +1,9 @@
-// Decision-directed phase detector with a main-cursor correction and a registered adder tree.
+// Decision-directed phase detector on a registered adder tree, main-cursor corrected in LR.
 module stg_cdr_pd
   import stg_pkg::*;
 #(
-    parameter int unsigned LANES = 160
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
@@ -16,46 +17,30 @@ module stg_cdr_pd
 
   localparam int unsigned FIRST_LANE = 2;  // lanes 0 and 1 only start the sums
   localparam int unsigned TERM_W = ERR_W + 3;  // |pd_k| <= 2 * 3 * 128
-  localparam int unsigned CURSOR_TERM_W = ERR_W + 2;  // |g_k| <= 3 * 128
   localparam int unsigned GROUP = 16;  // lanes per first-stage sum
   localparam int unsigned FAN = 4;  // first-stage sums per second-stage sum
   localparam int unsigned GROUP_COUNT = LANES / GROUP;
   localparam int unsigned SECTION_COUNT = (GROUP_COUNT + FAN - 1) / FAN;
   localparam int unsigned GROUP_W = TERM_W + $clog2(GROUP);
   localparam int unsigned SECTION_W = GROUP_W + $clog2(FAN);
-  localparam int unsigned CURSOR_GROUP_W = CURSOR_TERM_W + $clog2(GROUP);
-  localparam int unsigned CURSOR_W = CURSOR_GROUP_W + $clog2(GROUP_COUNT);  // block sum of g
-  localparam int unsigned PRODUCT_W = CURSOR_W + FB_W;
-  localparam int unsigned CORRECTION_W = PRODUCT_W - FB_FRAC;
-  localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) <<< (FB_FRAC - 1);
 
   typedef logic signed [TERM_W-1:0] term_t;
-  typedef logic signed [CURSOR_TERM_W-1:0] cursor_term_t;
   typedef logic signed [GROUP_W-1:0] group_t;
-  typedef logic signed [CURSOR_GROUP_W-1:0] cursor_group_t;
   typedef logic signed [SECTION_W-1:0] section_t;
-  typedef logic signed [CORRECTION_W-1:0] correction_t;
 
   logic [LANES-1:FIRST_LANE] used;  // neither sample of the lane pair at the rail
   term_t [LANES-1:0] term;
-  cursor_term_t [LANES-1:0] cursor_term;
   group_t [GROUP_COUNT-1:0] group_sum;
-  cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum;
   section_t [SECTION_COUNT-1:0] section_sum;
-  logic signed [CURSOR_W-1:0] cursor_sum;
-  logic signed [PRODUCT_W-1:0] product;
-  correction_t correction;
+  logic signed [PD_W-1:0] section_total;
   logic signed [PD_W-1:0] total;
 
   logic valid_1;
   logic tag_1;
-  fb_t feedback_1;
   group_t [GROUP_COUNT-1:0] group_sum_1;
-  cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum_1;
   logic valid_2;
   logic tag_2;
   section_t [SECTION_COUNT-1:0] section_sum_2;
-  correction_t correction_2;
 
   logic [EYE_LANES-1:0] beyond;
   logic [EYE_COUNT_W-1:0] count;
@@ -66,16 +51,13 @@ module stg_cdr_pd
   always_comb begin
     for (int k = 0; k < FIRST_LANE; k++) begin
       term[k] = '0;
-      cursor_term[k] = '0;
     end
     for (int k = FIRST_LANE; k < LANES; k++) begin
       used[k] = !(in_dec.rail[k] || in_dec.rail[k-1]);
       term[k] = term_t'(in_dec.err[k]) * term_t'(sym_value(in_dec.sym[k-1])) -
           term_t'(in_dec.err[k-1]) * term_t'(sym_value(in_dec.sym[k]));
-      cursor_term[k] = cursor_term_t'(in_dec.err[k-1]) * cursor_term_t'(sym_value(in_dec.sym[k-1]));
       if (!used[k]) begin
         term[k] = '0;
-        cursor_term[k] = '0;
       end
     end
   end
@@ -105,10 +87,8 @@ module stg_cdr_pd
   always_comb begin
     for (int g = 0; g < GROUP_COUNT; g++) begin
       group_sum[g] = '0;
-      cursor_group_sum[g] = '0;
       for (int k = 0; k < GROUP; k++) begin
         group_sum[g] = group_sum[g] + group_t'(term[g*GROUP+k]);
-        cursor_group_sum[g] = cursor_group_sum[g] + cursor_group_t'(cursor_term[g*GROUP+k]);
       end
     end
   end
@@ -125,8 +105,6 @@ module stg_cdr_pd
 
   always_ff @(posedge clk_dsp) begin
     group_sum_1 <= group_sum;
-    cursor_group_sum_1 <= cursor_group_sum;
-    feedback_1 <= in_dec.feedback;
     closed_1 <= count;
   end
 
@@ -142,17 +120,6 @@ module stg_cdr_pd
     end
   end
 
-  always_comb begin
-    cursor_sum = '0;
-    for (int g = 0; g < GROUP_COUNT; g++) begin
-      cursor_sum = cursor_sum + CURSOR_W'(cursor_group_sum_1[g]);
-    end
-  end
-
-  // Main-cursor correction
-  assign product = PRODUCT_W'(feedback_1) * PRODUCT_W'(cursor_sum) + HALF;
-  assign correction = correction_t'(product >>> FB_FRAC);
-
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
       valid_2 <= 1'b0;
@@ -165,18 +132,85 @@ module stg_cdr_pd
 
   always_ff @(posedge clk_dsp) begin
     section_sum_2 <= section_sum;
-    correction_2 <= correction;
     closed_2 <= closed_1;
   end
 
   // STAGE 3 SUM
-  // Negate the correction only after the rounding shift. Folding the sign into the tap moves
-  // the rounding of ties.
   always_comb begin
-    total = -PD_W'(correction_2);
+    section_total = '0;
     for (int s = 0; s < SECTION_COUNT; s++) begin
-      total = total + PD_W'(section_sum_2[s]);
+      section_total = section_total + PD_W'(section_sum_2[s]);
     end
+  end
+
+  // MAIN-CURSOR CORRECTION
+  if (VARIANT == VARIANT_LR) begin : g_correction
+    localparam int unsigned CURSOR_TERM_W = ERR_W + 2;  // |g_k| <= 3 * 128
+    localparam int unsigned CURSOR_GROUP_W = CURSOR_TERM_W + $clog2(GROUP);
+    localparam int unsigned CURSOR_W = CURSOR_GROUP_W + $clog2(GROUP_COUNT);  // block sum of g
+    localparam int unsigned PRODUCT_W = CURSOR_W + FB_W;
+    localparam int unsigned CORRECTION_W = PRODUCT_W - FB_FRAC;
+    localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) <<< (FB_FRAC - 1);
+
+    typedef logic signed [CURSOR_TERM_W-1:0] cursor_term_t;
+    typedef logic signed [CURSOR_GROUP_W-1:0] cursor_group_t;
+    typedef logic signed [CORRECTION_W-1:0] correction_t;
+
+    cursor_term_t [LANES-1:0] cursor_term;
+    cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum;
+    cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum_1;
+    fb_t feedback_1;
+    logic signed [CURSOR_W-1:0] cursor_sum;
+    logic signed [PRODUCT_W-1:0] product;
+    correction_t correction;
+    correction_t correction_2;
+
+    // Cursor terms
+    always_comb begin
+      for (int k = 0; k < FIRST_LANE; k++) begin
+        cursor_term[k] = '0;
+      end
+      for (int k = FIRST_LANE; k < LANES; k++) begin
+        cursor_term[k] = used[k] ?
+            cursor_term_t'(in_dec.err[k-1]) * cursor_term_t'(sym_value(in_dec.sym[k-1])) : '0;
+      end
+    end
+
+    // Stage 1
+    always_comb begin
+      for (int g = 0; g < GROUP_COUNT; g++) begin
+        cursor_group_sum[g] = '0;
+        for (int k = 0; k < GROUP; k++) begin
+          cursor_group_sum[g] = cursor_group_sum[g] + cursor_group_t'(cursor_term[g*GROUP+k]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_dsp) begin
+      cursor_group_sum_1 <= cursor_group_sum;
+      feedback_1 <= in_dec.feedback;
+    end
+
+    // Stage 2
+    always_comb begin
+      cursor_sum = '0;
+      for (int g = 0; g < GROUP_COUNT; g++) begin
+        cursor_sum = cursor_sum + CURSOR_W'(cursor_group_sum_1[g]);
+      end
+    end
+
+    assign product = PRODUCT_W'(feedback_1) * PRODUCT_W'(cursor_sum) + HALF;
+    assign correction = correction_t'(product >>> FB_FRAC);
+
+    always_ff @(posedge clk_dsp) begin
+      correction_2 <= correction;
+    end
+
+    // Negate the correction only after the rounding shift. Folding the sign into the tap moves
+    // the rounding of ties.
+    assign total = section_total - PD_W'(correction_2);
+  end else begin : g_plain
+    assign total = section_total;
   end
 
   assign sum_valid = valid_2;

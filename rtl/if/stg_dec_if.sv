@@ -10,7 +10,10 @@ interface stg_dec_if #(
   err_t [LANES-1:0] err;  // y - r(previous, current), saturated
   logic [LANES-1:0] flag;  // distance to the nearest threshold below slicer_margin
   logic [LANES-1:0] rail;  // FFE output at -128 or 127
+  // The tap has no reader in SR, where the detector has no main-cursor correction
+  /* verilator lint_off UNUSEDSIGNAL */
   fb_t feedback;  // feedback tap the slicer used for the block
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport src(
       output valid,

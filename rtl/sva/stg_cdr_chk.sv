@@ -2,7 +2,8 @@
 module stg_cdr_chk
   import stg_pkg::*;
 #(
-    parameter int unsigned LANES = 160
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
@@ -61,6 +62,7 @@ module stg_cdr_chk
         g += last * sym_value(sym[k-1]);
       end
     end
+    if (VARIANT == VARIANT_SR) return pd;
     return pd - ((longint'(feedback) * g + 64) >>> 7);
   endfunction
 
@@ -415,7 +417,8 @@ module stg_cdr_chk
 endmodule
 
 bind stg_cdr stg_cdr_chk #(
-    .LANES(LANES)
+    .LANES  (LANES),
+    .VARIANT(VARIANT)
 ) u_stg_cdr_chk (
     .clk_dsp(clk_dsp),
     .rst_dsp_n(rst_dsp_n),

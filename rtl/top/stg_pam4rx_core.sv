@@ -247,7 +247,8 @@ module stg_pam4rx_core
   );
 
   stg_cdr #(
-      .LANES(LANES)
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
   ) u_cdr (
       .clk_dsp   (clk_dsp),
       .rst_dsp_n (rst_dsp_n),

@@ -2,7 +2,8 @@
 module stg_cdr_flat
   import stg_pkg::*;
 #(
-    parameter int unsigned LANES = 160
+    parameter int unsigned LANES = 160,
+    parameter variant_e VARIANT = VARIANT_LR
 ) (
     input  logic                          clk_dsp,
     input  logic                          rst_dsp_n,
@@ -40,7 +41,8 @@ module stg_cdr_flat
   assign sets.work_tag = work_tag;
 
   stg_cdr #(
-      .LANES(LANES)
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
   ) u_cdr (
       .clk_dsp   (clk_dsp),
       .rst_dsp_n (rst_dsp_n),

@@ -118,7 +118,8 @@ module stg_cdr_tb;
   );
 
   stg_cdr #(
-      .LANES(LANES)
+      .LANES  (LANES),
+      .VARIANT(VARIANT)
   ) u_cdr (
       .clk_dsp   (clk_dsp),
       .rst_dsp_n (rst_dsp_n),
