@@ -583,8 +583,10 @@ package stg_ref_pkg;
     SIDE_EARLY = 2'd2
   } side_e;
 
-  // coef is the set the slicer read for the block, so h is the tap it used
-  function automatic int pd_sum(int sym[], int err[], bit rail[], coef_grp_t coef);
+  // coef is the set the slicer read for the block, so h is the tap it used. Only LR has the
+  // second sum, and in SR the tap is a DFE tap that the detector ignores.
+  function automatic int pd_sum(variant_e variant, int sym[], int err[], bit rail[],
+                                coef_grp_t coef);
     longint sum;
     longint g_sum;
     longint feedback;
@@ -596,6 +598,7 @@ package stg_ref_pkg;
       sum += longint'(err[k]) * symbol_value(sym[k-1]) - longint'(err[k-1]) * symbol_value(sym[k]);
       g_sum += longint'(err[k-1]) * symbol_value(sym[k-1]);
     end
+    if (variant != VARIANT_LR) return int'(sum);
     return int'(sum - ((feedback * g_sum + (1 << (FB_FRAC - 1))) >>> FB_FRAC));
   endfunction
 
@@ -1488,8 +1491,8 @@ package stg_ref_pkg;
       carry = previous.ffe_valid ? previous.slicer_sym[LANES-1] : 0;
       slicer_block(block.y, set_of(block).coef, carry, block.slicer_sym, block.slicer_err,
                    block.slicer_flag, block.slicer_rail);
-      block.pd_in = block.slicer_valid ?
-          pd_sum(block.slicer_sym, block.slicer_err, block.slicer_rail, set_of(block).coef) : 0;
+      block.pd_in = block.slicer_valid ? pd_sum(VARIANT, block.slicer_sym, block.slicer_err,
+                                                block.slicer_rail, set_of(block).coef) : 0;
     endfunction
 
     function void stage_mlse(longint number);

@@ -11,12 +11,15 @@ module stg_ref_selftest;
 
   // DETECTOR TOLERANCES
 
-  // Errors an exact scale of linear references leave -(g-1)*lambda*beta*a_{k-2}*(a_k +
+  // In LR the errors an exact scale of linear references leave -(g-1)*lambda*beta*a_{k-2}*(a_k +
   // beta*a_{k-1}) a lane, uncorrelated between lanes with a variance of 25*((g-1)*lambda*beta)^2
-  // * (1 + beta^2). The bounds are five standard deviations of the mean of 200 blocks of 158
-  // terms: LR (g-1)*lambda*beta = 3 and beta = 1/2 give 14.9, SR tap 20 at g-1 = 1 gives 22.5.
+  // * (1 + beta^2). SR has only the first sum, (g-1)*lambda*beta*(a_{k-1}^2 - a_{k-2}*a_k) a
+  // lane, with a mean of 5*(g-1)*lambda*beta and a variance of 41*((g-1)*lambda*beta)^2. The
+  // bounds are five standard deviations of the mean of 200 blocks of 158 terms: LR
+  // (g-1)*lambda*beta = 3 and beta = 1/2 give 14.9, SR tap 20 at |g-1| = 1 gives 28.5 about a
+  // mean of 3,950.
   localparam longint PD_TOL_LR = 75;
-  localparam longint PD_TOL_SR = 113;
+  localparam longint PD_TOL_SR = 143;
 
   // At +1.9 dB the mask leaves a mean of 158 * 27/64 = 66.7 and a standard deviation of 10.4 for
   // the mean, both by enumeration of the kept patterns. Without the mask every railed lane, an
@@ -148,7 +151,7 @@ module stg_ref_selftest;
       slicer_block(zero, coef, 0, sym, err, flag, rail);
       carry = sym[LANES-1];
       slicer_block(zero, coef, carry, sym, err, flag, rail);
-      background_step = phase_step(pd_sum(sym, err, rail, coef));
+      background_step = phase_step(pd_sum(VARIANT, sym, err, rail, coef));
 
       // One step up from -64 to 63 after lane 1, or its mirror image if that one leaves theta
       expected = 0;
@@ -157,7 +160,7 @@ module stg_ref_selftest;
           pattern[lane] = ((lane < PD_FIRST) == (mirror == 0)) ? -64 : 63;
         end
         slicer_block(pattern, coef, carry, sym, err, flag, rail);
-        expected = phase_step(pd_sum(sym, err, rail, coef)) - background_step;
+        expected = phase_step(pd_sum(VARIANT, sym, err, rail, coef)) - background_step;
       end
       if (expected == 0) return "pattern moves theta as the background does";
       if (abs_value(expected) >= (longint'(1) <<< PHASE_FRAC)) return "pattern step above a code";
@@ -405,8 +408,8 @@ module stg_ref_selftest;
   endtask
 
   // Errors of numerator / denominator times the branch references of random blocks
-  task automatic pd_scale_case(string name, coef_grp_t coef, int numerator, int denominator,
-                               int tolerance);
+  task automatic pd_scale_case(string name, variant_e variant, coef_grp_t coef, int numerator,
+                               int denominator, int tolerance);
     int sym[];
     int err[];
     bit rail[];
@@ -416,6 +419,7 @@ module stg_ref_selftest;
     longint total;
     longint first_total;
     longint first_expected;
+    longint centre;
     coef_grp_t no_feedback;
     sym = new[PD_SCALE_LANES];
     err = new[PD_SCALE_LANES];
@@ -436,18 +440,22 @@ module stg_ref_selftest;
         previous = sym[k];
       end
       expect_equal($sformatf("%s block %0d errors an exact scale", name, block), exact, 1);
-      total += pd_sum(sym, err, rail, coef);
-      first_total += pd_sum(sym, err, rail, no_feedback);
+      total += pd_sum(variant, sym, err, rail, coef);
+      first_total += pd_sum(VARIANT_LR, sym, err, rail, no_feedback);
     end
 
     // Mean of the first sum, 5 * (g - 1) * lambda * beta a lane
     first_expected = 5 * longint'(numerator) * $signed(coef.level[2]) * $signed(coef.feedback) *
         (PD_SCALE_LANES - PD_FIRST) / (longint'(denominator) << FB_FRAC);
-    expect_equal($sformatf("%s mean pd_sum within %0d", name, tolerance),
-                 abs_value(total) <= longint'(tolerance) * PD_SCALE_BLOCKS, 1);
-    expect_equal($sformatf("%s mean of the first sum within 1/8 of %0d", name, first_expected),
-                 8 * abs_value(first_total - first_expected * PD_SCALE_BLOCKS) <=
-                 abs_value(first_expected) * PD_SCALE_BLOCKS, 1);
+    centre = (variant == VARIANT_LR) ? 0 : first_expected;
+    expect_equal($sformatf("%s mean pd_sum within %0d of %0d", name, tolerance, centre),
+                 abs_value(total - centre * PD_SCALE_BLOCKS) <= longint'(tolerance) *
+                 PD_SCALE_BLOCKS, 1);
+    if (variant == VARIANT_LR) begin
+      expect_equal($sformatf("%s mean of the first sum within 1/8 of %0d", name, first_expected),
+                   8 * abs_value(first_total - first_expected * PD_SCALE_BLOCKS) <=
+                   abs_value(first_expected) * PD_SCALE_BLOCKS, 1);
+    end
   endtask
 
   // LR reset references at g = 5/4 (+1.9 dB) through the slicer, so the outer ones rail. With
@@ -492,8 +500,8 @@ module stg_ref_selftest;
         if (rail[k]) rails++;
       end
       expect_equal($sformatf("+1.9 dB block %0d has railed lanes", block), rails > 0, 1);
-      masked_total += pd_sum(sym, err, rail, coef);
-      unmasked_total += pd_sum(sym, err, no_rail, coef);
+      masked_total += pd_sum(VARIANT_LR, sym, err, rail, coef);
+      unmasked_total += pd_sum(VARIANT_LR, sym, err, no_rail, coef);
     end
 
     // The mask keeps 50 of the 64 patterns of d_{k-2} .. d_k, and over those the scale part
@@ -523,26 +531,29 @@ module stg_ref_selftest;
 
     // Scale of the references
     coef = set_default(VARIANT_LR).coef;
-    pd_scale_case("LR reset, g - 1 = -1/4", coef, -1, 4, PD_TOL_LR);
-    pd_scale_case("LR reset, g - 1 = 1/4", coef, 1, 4, PD_TOL_LR);
+    pd_scale_case("LR reset, g - 1 = -1/4", VARIANT_LR, coef, -1, 4, PD_TOL_LR);
+    pd_scale_case("LR reset, g - 1 = 1/4", VARIANT_LR, coef, 1, 4, PD_TOL_LR);
     coef = set_default(VARIANT_SR).coef;
     coef.feedback = FB_W'(20);
-    pd_scale_case("SR tap 20, g - 1 = -1", coef, -1, 1, PD_TOL_SR);
-    pd_scale_case("SR tap 20, g - 1 = 1", coef, 1, 1, PD_TOL_SR);
+    pd_scale_case("SR tap 20, g - 1 = -1", VARIANT_SR, coef, -1, 1, PD_TOL_SR);
+    pd_scale_case("SR tap 20, g - 1 = 1", VARIANT_SR, coef, 1, 1, PD_TOL_SR);
     pd_rail_case();
 
     // Four lanes. pd_2 = -13, pd_3 = -11, g_2 = 21, g_3 = -2, and (45 * 19 + 64) >>> 7 = 7.
-    // A tap of -45 gives (-855 + 64) >>> 7 = -7.
+    // A tap of -45 gives (-855 + 64) >>> 7 = -7. SR keeps the first sum at every tap.
     coef.feedback = FB_W'(45);
-    expect_equal("four lanes, h 45", pd_sum(sym, err, rail, coef), -31);
+    expect_equal("four lanes, LR h 45", pd_sum(VARIANT_LR, sym, err, rail, coef), -31);
+    expect_equal("four lanes, SR h 45", pd_sum(VARIANT_SR, sym, err, rail, coef), -24);
     coef.feedback = FB_W'(-45);
-    expect_equal("four lanes, h -45", pd_sum(sym, err, rail, coef), -17);
+    expect_equal("four lanes, LR h -45", pd_sum(VARIANT_LR, sym, err, rail, coef), -17);
+    expect_equal("four lanes, SR h -45", pd_sum(VARIANT_SR, sym, err, rail, coef), -24);
     coef.feedback = '0;
-    expect_equal("four lanes, h 0", pd_sum(sym, err, rail, coef), -24);
+    expect_equal("four lanes, LR h 0", pd_sum(VARIANT_LR, sym, err, rail, coef), -24);
 
     // Six lanes with lane 2 at the rail, so k = 2 and 3 drop. pd_4 = 2, pd_5 = 44, g_4 = 10,
     // g_5 = 8, and (64 * 18 + 64) >>> 7 = 9. Without the mask pd_2 = 49, pd_3 = -13, g_2 = -2,
-    // g_3 = 129, and the sum is 82 - ((64 * 145 + 64) >>> 7) = 9.
+    // g_3 = 129, and the sum is 82 - ((64 * 145 + 64) >>> 7) = 9. SR gives the first sums, 46
+    // and 82.
     coef = set_default(VARIANT_LR).coef;
     slicer_block(y, coef, 0, railed_sym, railed_err, railed_flag, railed);
     for (int k = 0; k < y.size(); k++) begin
@@ -550,9 +561,14 @@ module stg_ref_selftest;
       expect_equal($sformatf("railed block lane %0d error", k), railed_err[k], expected_err[k]);
       expect_equal($sformatf("railed block lane %0d rail", k), railed[k], k == 2);
     end
-    expect_equal("six lanes, lane 2 railed, h 64", pd_sum(railed_sym, railed_err, railed, coef),
-                 37);
-    expect_equal("six lanes, no mask, h 64", pd_sum(railed_sym, railed_err, no_rail, coef), 9);
+    expect_equal("six lanes, lane 2 railed, LR h 64",
+                 pd_sum(VARIANT_LR, railed_sym, railed_err, railed, coef), 37);
+    expect_equal("six lanes, no mask, LR h 64",
+                 pd_sum(VARIANT_LR, railed_sym, railed_err, no_rail, coef), 9);
+    expect_equal("six lanes, lane 2 railed, SR h 64",
+                 pd_sum(VARIANT_SR, railed_sym, railed_err, railed, coef), 46);
+    expect_equal("six lanes, no mask, SR h 64",
+                 pd_sum(VARIANT_SR, railed_sym, railed_err, no_rail, coef), 82);
   endtask
 
   task automatic test_decode_hand();
