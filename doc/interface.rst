@@ -842,9 +842,10 @@ A level step of ±2 dB moves a mean of 22 by +5.7 or -4.5 codes. One step moves 
 22 to 25 by 0.65 to 0.75 codes, about 1.4 times the window's noise. A level change that
 keeps the window mean within the TRACK band is held, so a -2 dB step from a level near the
 top of the band can stay there.
-In the level step tests at 160 lanes (``*160_agc_step_*``, seeds 1 to 3) the AGC
-settled within 884 cycles of a ±2 dB step and ended 0 to 0.75 dB above the level held
-before it, with 0.54 to 1.05 times its symbol errors.
+In the level step tests at 160 lanes (``*160_agc_step_*`` with seed 1, and SR with seeds 2
+and 3) the AGC settled within 897 cycles of a ±2 dB step and ended from 0.75 dB below to
+0.5 dB above the level held before it. The run that ended below is LR at -2 dB, where a slip
+counted on the closed eye ended lock during the follow, which is then not resumed.
 
 FFE
 ---
@@ -1328,7 +1329,7 @@ S-curve and eye of the nominal channels
 With the preset taps of the nominal channels (12 dB in SR, 28 dB in LR, MLSE off) the mean
 ``pd_sum`` over a sweep of the phase code at 32 lanes, zero ppm and no noise has the zeros
 below (``make sweep``). The clock-recovery unit testbench takes its eye centre (62 in SR, 56
-in LR) and the start codes of its escape tests (9 and 104 in SR, 3 and 5 in LR) from this
+in LR) and the start codes of its escape tests (9 and 104 in SR, 10 and 105 in LR) from this
 table. With the main tap alone the eye does not open, so acquisition needs the preset taps.
 
 .. list-table:: Zeros of the mean ``pd_sum``, mean ``c`` at ``eye_thr`` 12 in parentheses
@@ -1339,12 +1340,12 @@ table. With the main tap alone the eye does not open, so acquisition needs the p
      - unstable zeros
      - codes where no block has ``c`` > 0
    * - SR
-     - 61.7 eye (0), 8.6 (10.0), 104.3 (9.8)
-     - 19.0, 99.4, 120.4
+     - 61.8 eye (0), 8.6 (10.0), 104.3 (9.8)
+     - 19.0, 99.5, 120.4
      - 52 to 72
    * - LR
-     - 56.1 eye (0), 2.9 and 5.2 (7.5), with ``|pd_sum|`` below 45 from code 0 to 8
-     - 0.7, 3.1, 23.5
+     - 56.2 eye (0), 10.0 (7.5), 104.6 (7.8)
+     - 22.3, 96.5, 125.3
      - 47, 49 to 65
 
 Over codes 0 to 10 the mean ``c`` is at least 7.1 in LR and 8.8 in SR.
@@ -1360,14 +1361,13 @@ zeros without noise.
 * At the eye centre ``W`` follows the binomial law of 128 lane decisions. Its mean is about
   10 in LR at a slicer symbol error rate of 1e-3 and about 16 in SR at 2.6e-3. SR needs
   values of its own, because 20 to 25 percent of its lanes under noise lie beyond 12 codes.
-* At the LR false zeros ``W`` has a mean of 57 to 60 and falls below ``eye_open`` 32 with a
-  probability of about 2e-6 per block. Dips there therefore open no run that would be
-  judged as a slip or end an escape ramp.
+* At the LR false zeros ``W`` has a mean of 60 to 62, almost twice ``eye_open`` 32, so dips
+  there open no run that would be judged as a slip or end an escape ramp.
 * ``eye_open`` is 32 in SR as well. At the edge of the SR eye ``c`` stays near 3 to 6 for
   several blocks, and a lower ``eye_open`` opens the eye only once the classified block has
   reached the centre, so an early slip is judged as an excursion.
 * ``lock_eye_thr`` 88 (5.5 lanes on average) lies above the SR eye at 2.6e-3 (2.0 lanes at
-  ``eye_thr`` 16) and below the LR false zeros (7.1 lanes) and the SR false zeros at
+  ``eye_thr`` 16) and below the LR false zeros (7.5 and 7.8 lanes) and the SR false zeros at
   ``eye_thr`` 16 (6.9 lanes).
 * The classifier works four blocks behind the newest sum, because at 160 lanes and ±300 ppm
   the phase crosses the open eye in about 3 blocks and a sum of the eight newest blocks

@@ -529,7 +529,7 @@ module stg_cdr_tb;
   task automatic test_escape();
     /*verilator no_inline_task*/
     int zeros[$];
-    if (VARIANT == VARIANT_LR) zeros = '{3, 5};
+    if (VARIANT == VARIANT_LR) zeros = '{10, 105};
     else zeros = '{9, 104};
     foreach (zeros[i]) begin
       check_acquire("escape", zeros[i], 0.0);
@@ -559,7 +559,7 @@ module stg_cdr_tb;
     /*verilator no_inline_task*/
     set_t acquisition = taps_set(1'b0);
     longint waited = 0;
-    int start_code = (VARIANT == VARIANT_LR) ? 3 : 9;
+    int start_code = (VARIANT == VARIANT_LR) ? 10 : 9;
     acquisition.gear.pmax = 8'd16;
     start_loop(start_code, 0.0, acquisition);
     wait_cycles(8);
