@@ -704,7 +704,13 @@ and the revision went to RTL with these fixes.
    (about 0.3 code of phase) and -0.15 to -0.46 in SR.", "None needed.",
    "``*160_agc_step_up``"
 
-SN-8 to SN-11 come from a second review of the amended form. The reviewers recomputed and
+SN-8 to SN-11 come from a second review of the amended form. The first full test run of the
+amended form then failed ``sr160_adapt_loop_sr_p200ppm``: from a cursor-only FFE the SR
+feedback tap rose to 80, the second sum moved the zero with it, and the learning curve rose
+again. The DFE tap of the SR presets (10 to 12) leaves a bias of only about 3 a lane at -2 dB,
+so SR has no second sum, and the test passes. ``make sweep`` on the built form gives the LR
+zeros 10.0 and 104.6 (stable) and 22.3, 96.5 and 125.3 (unstable), as SN-9 predicted, and SR
+zeros as before. The reviewers recomputed and
 found to hold: the bias of ``5 * (g - 1) * lambda * h / 128`` a lane (-12.3 at -2 dB, -1,962
 at 160 lanes), the zero of each form, that sign-sign adaptation drives the levels to the
 main cursor and ``h`` to ``H_1 / H_0``, so both forms and the first sum alone lock at
