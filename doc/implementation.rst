@@ -104,9 +104,9 @@ folders.
   and a net with two or more pins but no wire counts as unrouted. The report lists the worst
   path from an input port to each output port (``through`` lines of ``pnr_report.log``).
 
-The layout table of the README holds the units routed on this tree. The decode unit, both
-FFE lanes, the monitors and the MLSE decision unit and metric chunk were routed with no DRC
-violation and positive slack on earlier trees, before the port delays were taken from the
+The layout table of the README holds the units routed on this tree. The decode unit, the
+LR FFE lane, the monitors and the MLSE metric chunk were routed with no DRC violation and
+positive slack on earlier trees, before the port delays were taken from the
 unit's own clock, and were not laid out again. Under the clock-referenced delays the
 register file needs 34 hold buffers after clock tree synthesis, where the ideal edge had
 left 4,554 endpoints that the hold repair could not fix within the flow's buffer limit, and
