@@ -20,8 +20,10 @@ hierarchy -check -top $top
 flatten -noscopeinfo
 select -assert-none t:*_ASAP7_75t_*
 foreach wire $::env(GATE_OBSERVE) {
-  select -assert-count 1 $top/w:$wire
-  setattr -set keep 1 $top/w:$wire
+  # Synthesis splits a kept vector into one wire per bit
+  set bits [list $top/w:$wire $top/w:$wire\\\[*\\\]]
+  select -assert-min 1 {*}$bits
+  setattr -set keep 1 {*}$bits
 }
 opt_clean -purge
 stat

@@ -17,15 +17,21 @@ gate: $(foreach v,$(GATE_VARIANTS),$(GATE_DIR)/reset_$(v).pass) $(GATE_DIR)/prbs
 gate-replay-lr: $(GATE_DIR)/replay_lr.pass
 
 # NETLISTS
-# The netlists are those of make synth, with the two core wires that the top-level testbench
+# The netlists are those of make synth, with the core wires that the top-level testbench
 # observes kept by name. Only the netlist is needed here, so the timing step is left out and
 # the summary of the run, which then fails on the missing timing, is not judged.
-GATE_OBSERVE := u_core.flip u_core.in_tag
+GATE_OBSERVE := u_core.flip u_core.in_tag u_core.cmd_pulse
 GATE_SYNTH_FILES = $(shell cat rtl/stg_pam4rx_$(1).f) $(wildcard syn/*.sh syn/*.tcl syn/*.mk syn/*.sv \
 	syn/*.txt syn/units/*.sv) dv/formal/stg_slicer_flat.sv dv/formal/stg_decode_flat.sv
 
+# The list of kept wires is written to a file that changes only with the list, so that a new
+# wire re-synthesizes the netlists and an unrelated edit here does not.
+$(GATE_DIR)/observe.txt: FORCE
+	@mkdir -p $(@D)
+	@echo "$(GATE_OBSERVE)" | cmp -s - $@ || echo "$(GATE_OBSERVE)" > $@
+
 define gate_synth
-$(call gate_netlist,$(1)): $(call GATE_SYNTH_FILES,$(1))
+$(call gate_netlist,$(1)): $(call GATE_SYNTH_FILES,$(1)) $(GATE_DIR)/observe.txt
 	rm -f $$@
 	-BUILD=$(GATE_DIR) LANES=$(GATE_LANES) VARIANTS=$(1) SYN_OBSERVE="$(GATE_OBSERVE)" \
 		SYNTH_STEPS="elab synth" syn/synth.sh
@@ -69,16 +75,17 @@ GATE_TB_SOURCES := rtl/pkg/stg_pkg.sv $(TB_PKG) $(REF_PKG) dv/top/stg_top_tb.sv 
 	dv/gate/stg_pam4rx_sr_gate.sv dv/gate/stg_pam4rx_lr_stub.sv dv/gate/fakeregfile_128x64.v
 GATE_TB_GENERATED := $(GATE_DIR)/stg_pam4rx_sr_netlist.v $(GATE_DIR)/cells.v
 
-$(GATE_BENCH)/Vstg_top_tb.mk: $(filter-out -I%,$(GATE_TB_SOURCES)) $(GATE_TB_GENERATED) $(DV_FILES) dv/gate/gate.mk
+$(GATE_BENCH)/Vstg_top_tb.mk: $(filter-out -I%,$(GATE_TB_SOURCES)) $(GATE_TB_GENERATED) $(DV_FILES) \
+	dv/tb/stg_main.cpp dv/tb/stg_main.mk dv/gate/gate.mk
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) -Wno-MULTIDRIVEN -Wno-UNOPTFLAT -Idv/ref -Idv/top --top-module stg_top_tb \
-		-GLANES=$(GATE_LANES) -GVARIANT=1 $(GATE_TB_SOURCES) $(GATE_TB_GENERATED) \
+		-GLANES=$(GATE_LANES) -GVARIANT=1 $(GATE_TB_SOURCES) $(GATE_TB_GENERATED) dv/tb/stg_main.cpp \
 		-Mdir $(GATE_BENCH) -o Vstg_top_tb > $(GATE_BENCH).log 2>&1 || (tail -30 $(GATE_BENCH).log; false)
 	@touch $@
 
 $(GATE_BENCH)/Vstg_top_tb: $(GATE_BENCH)/Vstg_top_tb.mk
-	+$(MAKE) -s -C $(GATE_BENCH) -f Vstg_top_tb.mk Vstg_top_tb $(call cxx_opt,-O1) \
-		$(call huge_at_o0,$(GATE_BENCH),Vstg_top_tb) >> $(GATE_BENCH).log 2>&1 || (tail -30 $(GATE_BENCH).log; false)
+	+$(MAKE) -s -C $(GATE_BENCH) -f Vstg_top_tb.mk -f $(CURDIR)/dv/tb/stg_main.mk Vstg_top_tb $(call cxx_opt,-O1) \
+		OBJCACHE=$(OBJCACHE) >> $(GATE_BENCH).log 2>&1 || (tail -30 $(GATE_BENCH).log; false)
 
 $(GATE_DIR)/prbs31_sr.pass: $(GATE_BENCH)/Vstg_top_tb
 	$< +TEST=sr_prbs31 +verilator+rand+reset+2 +verilator+seed+1 > $(GATE_DIR)/prbs31_sr.log 2>&1

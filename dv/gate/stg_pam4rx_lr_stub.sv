@@ -33,11 +33,26 @@ module stg_pam4rx_lr
 
   // The testbench's references into the LR core are resolved even in its unused branch
   if (1) begin : u_core
-    logic flip;
-    logic in_tag;
+    logic                  flip;
+    logic                  in_tag;
+    logic       [CMDS-1:0] cmd_pulse;
+    seq_state_e            seq_state;
 
-    assign flip   = 1'bx;
-    assign in_tag = 1'bx;
+    assign flip      = 1'bx;
+    assign in_tag    = 1'bx;
+    assign cmd_pulse = 'x;
+
+    if (1) begin : sets
+      logic work_tag;
+      set_t set0;
+      set_t set1;
+
+      assign work_tag = 1'bx;
+      assign set0     = 'x;
+      assign set1     = 'x;
+    end
+
+    assign seq_state = seq_state_e'('x);
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// SR variant top over its synthesized netlist, with the two core signals the top-level testbench observes.
+// SR variant top over its synthesized netlist, with the core signals the top-level testbench observes.
 module stg_pam4rx_sr
   import stg_pkg::*;
 #(
@@ -29,9 +29,14 @@ module stg_pam4rx_sr
     output logic                   rx_valid
 );
   localparam int unsigned NETLIST_LANES = 16;
+  localparam int unsigned NETLIST_CMDS = 5;
 
   if (LANES != NETLIST_LANES) begin : g_lanes_check
     $error("stg_pam4rx_sr: the netlist has 16 lanes");
+  end
+
+  if (CMDS != NETLIST_CMDS) begin : g_cmds_check
+    $error("stg_pam4rx_sr: the wrapper names 5 command pulses of the netlist");
   end
 
   stg_pam4rx_sr_netlist u_netlist (
@@ -61,14 +66,38 @@ module stg_pam4rx_sr
   );
 
   // CORE OBSERVATION POINTS
-  // Synthesis keeps these two wires under their flattened names, and the testbench's
+  // Synthesis keeps the first three wires under their flattened names, and the testbench's
   // references to the core land in this block.
   if (1) begin : u_core
-    logic flip;
-    logic in_tag;
+    logic                  flip;
+    logic                  in_tag;
+    logic       [CMDS-1:0] cmd_pulse;
+    seq_state_e            seq_state;
 
-    assign flip   = u_netlist.\u_core.flip ;
+    assign flip = u_netlist.\u_core.flip ;
     assign in_tag = u_netlist.\u_core.in_tag ;
+
+    // The flow splits a kept vector into one wire per bit
+    assign cmd_pulse = {
+      u_netlist.\u_core.cmd_pulse[4] ,
+      u_netlist.\u_core.cmd_pulse[3] ,
+      u_netlist.\u_core.cmd_pulse[2] ,
+      u_netlist.\u_core.cmd_pulse[1] ,
+      u_netlist.\u_core.cmd_pulse[0]
+    };
+
+    // No test run on the netlist reads the working set or sequencer state, so both are tied off.
+    if (1) begin : sets
+      logic work_tag;
+      set_t set0;
+      set_t set1;
+
+      assign work_tag = 1'b0;
+      assign set0     = '0;
+      assign set1     = '0;
+    end
+
+    assign seq_state = SEQ_IDLE;
   end
 
 endmodule
