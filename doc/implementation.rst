@@ -122,18 +122,18 @@ Gate level
 ----------
 
 ``make gate`` synthesizes both variants at 16 lanes with the script of ``make synth`` and
-keeps the two core wires that the top-level testbench observes (``u_core.flip`` and
-``u_core.in_tag``, through ``SYN_OBSERVE``). The histogram's RAM macro has a behavioural
-model in ``dv/gate``.
+keeps the core wires that the top-level testbench observes (``u_core.flip``,
+``u_core.in_tag`` and ``u_core.cmd_pulse``, through ``SYN_OBSERVE``). The bench also names
+the working set and the sequencer state, which the SR wrapper ties off because ``sr_prbs31``
+reads neither. The histogram's RAM macro has a behavioural model in ``dv/gate``.
 
 * Icarus runs the whole netlist of each variant with the platform's cell models, whose
-  flops power up unknown, and checks the control outputs after reset. The LR run passed on
-  the tree before the event clear and sequencer tie repairs in 4.1 minutes on a loaded
-  machine, at 7.5 GB.
+  flops power up unknown, and checks the control outputs after reset. Both variants pass
+  411 checks, LR in 1.8 minutes with its compile.
 * Verilator has no UDPs, so for PRBS31 the cells are modelled from the functions of their
   Liberty views, and the SR top-level testbench runs ``sr_prbs31`` on the netlist with its
-  reference model. The bench takes about 9 minutes and 4.3 GB to Verilate and 28 minutes to
-  compile on two jobs. The LR netlist runs the replay below instead.
+  reference model. The bench takes 4.1 minutes and 4.0 GB to Verilate. The test passes with
+  20,373 cycles compared and no mismatch. The LR netlist runs the replay below instead.
 * ``make gate-replay-lr`` replays an LR run on the netlist in Icarus. The RTL bench runs
   ``lr_prbs31_mlse`` with the reference model agreeing on every cycle and records its first
   1,400 cycles: every input change and, per cycle, the model's outputs. The MLSE is on from
@@ -157,18 +157,17 @@ We measured the alternatives on this netlist (2.37 million gates and flops once 
 * Verilator took 3.3 minutes on the loaded machine to build one FFE lane (46,000 gates) on
   its own, into 14 MB of C++, so no Verilator replay was built.
 
-``make gate-replay-lr`` passed on the tree before the event clear and sequencer tie repairs,
-from a clean clone, on four cores shared with two layout runs: 1,401 cycles replayed, 1,399 checked against the recorded model outputs,
-1,326 valid blocks of which 1,130 with the MLSE on, and no mismatch.
+``make gate-replay-lr`` passes with 1,401 cycles replayed, 1,399 checked against the
+recorded model outputs, 1,326 valid blocks of which 1,130 with the MLSE on, and no mismatch.
 
 .. csv-table:: LR replay steps
    :header: "step", "wall time", "peak memory"
 
-   "synthesis at 16 lanes (``syn/synth.sh``, no timing step)", "17 min", "1.7 GB"
+   "synthesis at 16 lanes (``syn/synth.sh``, no timing step)", "12.8 min", "1.7 GB"
    "RTL bench ``top_lr16`` and the recorded run of ``lr_prbs31_mlse``, alongside the synthesis", "4 min", "not measured"
-   "re-expression (``dv/gate/flatten.tcl``)", "1.7 min", "3.5 GB"
-   "Icarus compile", "7.6 min", "5.6 GB"
-   "replay of 1,400 cycles", "36.6 min", "2.0 GB"
+   "re-expression (``dv/gate/flatten.tcl``)", "1.5 min", "3.5 GB"
+   "Icarus compile", "6.1 min", "5.7 GB"
+   "replay of 1,400 cycles", "36.0 min", "2.0 GB"
 
 To show that the comparison can fail, two scratch copies were replayed for 120 cycles. With
 bit 0 of ``rx_data`` flipped in the recording at cycle 100, the replay reported exactly that mismatch. With one OA211 cell of the decode path
