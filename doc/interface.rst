@@ -812,7 +812,9 @@ A gated step decided on the cycle that ends with edge k changes ``vga_code`` aft
 as a step of the cycle window does.
 
 The sequencer drives ``agc_run``, ``agc_fast`` and ``agc_track`` (see `Bring-up
-sequencer`_). Under its control the gain moves only in its AGC and TRACK states. The AGC
+sequencer`_). Under its control the gain moves only in its AGC, TRACK and REACQUIRE states.
+REACQUIRE runs the AGC as TRACK does, so a follow that started in TRACK goes on through
+REACQUIRE and back into TRACK, and a level step that ended lock is followed there. The AGC
 state uses short gated windows to follow the few blocks that pass while the phase drifts,
 and every other state uses gated windows of ``2^agc_window`` blocks, as many samples as the
 cycle window. Signal detect depends on none of these inputs. The default cycle window of
@@ -1048,8 +1050,7 @@ For each slicer block, with decisions d, errors e and rail flags of the slicer:
    v_k    = 0 if rail_k or rail_{k-1}, else 1
    pd_k   = v_k * (e_k * a(d_{k-1}) - e_{k-1} * a(d_k))        k = 2 .. LANES-1
    g_k    = v_k * e_{k-1} * a(d_{k-1})                         k = 2 .. LANES-1
-   pd_sum = sum of pd_k - ((h * sum of g_k + 64) >>> 7)        20 bits signed, LR
-   pd_sum = sum of pd_k                                        20 bits signed, SR
+   pd_sum = sum of pd_k - ((h * sum of g_k + 64) >>> 7)        20 bits signed
    c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
 Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
@@ -1074,10 +1075,15 @@ the outer references rail). In LR the
 slope of the detector at the eye is about 11 percent steeper than that of the first sum
 alone.
 
-SR has no second sum. Its feedback tap is a DFE tap, 10 to 12 at the presets, so the first
-sum alone carries about 3 a lane at -2 dB, and from a cursor-only FFE the tap rises to 80
-while the FFE converges, where the second sum moved the zero with it and the learning curve
-rose again (``sr160_adapt_loop_sr_p200ppm``).
+LR uses the second sum in every state. SR uses it only for a block whose sum is formed while
+the sequencer's ``cdr_track`` is 1 (the cycle the block is at the loop filter input), and
+``pd_sum`` is the first sum alone otherwise. The SR feedback tap is a DFE tap, which adapts
+to 20 to 25 in TRACK, so the first sum alone would carry -4 to -6 a lane at -2 dB and walk
+the loop a UI before the AGC has followed. While the FFE trains, the second sum must stay
+off in SR: from a cursor-only FFE the DFE tap rises to 80 and the levels drift, the zero of
+the corrected sum moves with them, and the loop slips (``sr160_adapt_loop_sr_p200ppm``
+with the sequencer in IDLE), whereas the first sum and the DFE tap's own LMS together hold
+``H_{-1}`` at 0. Once the sequencer is trained the taps have converged.
 
 A block captured on input edge n is at the loop filter input on the cycle that ends with
 edge n + L - 3, where L is the loop latency of `Latency`_. That is the cycle before its
@@ -1233,8 +1239,13 @@ was found on. It is counted, drives the aid and appears on the ``slip_late`` or
 ``slip_early`` output one cycle after block n is at the loop filter input, unless it is
 masked. A slip is masked when, on the cycle block n is at the loop filter input, a ramp is
 on or ended fewer than ``CDR_ESCAPE_DELAY`` = 32 cycles before. A masked slip has no
-effect. Slips are counted in both gears and in manual mode; the aid acts only when
-``faid_en`` of block n's set is 1 (acquisition gear) and not in manual mode.
+effect. Slips are counted in both gears and in manual mode. The aid acts only when
+``faid_en`` of block n's set is 1 (acquisition gear), the loop is not in manual mode and
+``cdr_track`` is 0 on the cycle block n is at the loop filter input. In TRACK and
+REACQUIRE, and in every state once the sequencer is trained, ``f`` has been trained on the
+line, and a slip there comes from a closed eye (a line level step closes it on the level
+alone until the AGC has followed), not from a frequency error, so it is counted and ends
+lock but never steps ``f``. This also covers TRACK before its GEAR commit has flipped.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -1306,7 +1317,7 @@ False-lock escape
 
 A window judged with ``faid_en`` = 1, ``cdr_manual`` = 0 and ``esc_step`` != 0 in the set
 of its last block, no slip and ``closed > lock_eye_thr`` starts an escape ramp on the
-edge that ends the judging cycle, unless one is on. The ramp remembers that set's tag and
+edge that ends the judging cycle, unless one is on or the level hold below applies. The ramp remembers that set's tag and
 counts its blocks. While it is on, for each block at the loop filter input:
 
 * a block whose tag differs from the ramp's (a flip, which includes a gear shift), or
@@ -1322,6 +1333,18 @@ A ramp ends on the edge that ends the cycle of the block that ends it, and the 3
 mask counts from that edge. A DSP reset ends a ramp. A ramp started by a window whose last
 block was captured on input edge n starts on edge n + L - 1, and the first block it can
 apply to was captured on edge n + 3.
+
+The clock recovery also reads ``vga_code``. Its level hold count (10 bits, reset 0) loads
+``CDR_LEVEL_HOLD`` = 512 on every edge at which ``vga_code`` differs from its value one edge
+before and on the edge at which lock falls, and otherwise counts down to 0. While
+``cdr_track`` is 1 on the judging cycle, a window judged with lock at 1 (so the window that
+ends lock too) or with the count above 0 starts no ramp. A line level step closes the eye
+on the level alone, and after -2 dB the AGC's first idle step comes 193 to 319 cycles after
+the step, so the first windows of a REACQUIRE entered on that closed eye would otherwise
+start a ramp and move the output. The hold spans that time and the gaps between the steps
+of a follow, and it is counted in cycles because a follow steps at least once every 512
+cycles whatever ``agc_window``. In the first bring-up (``cdr_track`` 0) the escape is
+unchanged.
 
 S-curve and eye of the nominal channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2222,7 +2245,7 @@ path. It never writes a set directly.
      - REACQUIRE on loss of lock
    * - REACQUIRE
      - 7
-     - 0
+     - 1
      - 0
      - 0
      - no
@@ -2251,8 +2274,11 @@ those bits, so software clears ``adapt_freeze`` (a CTRL commit) before START whe
 is to train the FFE. A START in any other state is ignored.
 
 The sequencer also drives ``agc_fast``, 1 in the AGC state only, which gives the AGC its
-short gated windows, and ``agc_track``, 1 in TRACK only, which gives it the wide band (see
-`AGC`_), so that the gain set in the AGC state holds through TRACK unless the level moves.
+short gated windows, and ``agc_track``, 1 in TRACK and REACQUIRE, which gives it the wide
+band (see `AGC`_), so that the gain set in the AGC state holds through TRACK unless the
+level moves. ``cdr_track`` is 1 in TRACK and REACQUIRE and, once the sequencer is trained,
+in every state. The clock recovery then uses the SR detector's second sum, keeps slips from
+the frequency aid and applies the level hold to the escape (see `Clock recovery`_).
 
 Each state counts its cycles from the edge it is entered on with a 16-bit timer. A timer
 ``t`` expires on the cycle the count reaches ``t`` (a value of 0 expires on the first
