@@ -1076,7 +1076,7 @@ slope of the detector at the eye is about 11 percent steeper than that of the fi
 alone.
 
 LR uses the second sum in every state. SR uses it only for a block whose sum is formed while
-the sequencer's ``cdr_track`` is 1 (the cycle the block is at the loop filter input), and
+the sequencer's ``cdr_scale`` is 1 (the cycle the block is at the loop filter input), and
 ``pd_sum`` is the first sum alone otherwise. The SR feedback tap is a DFE tap, which adapts
 to 20 to 25 in TRACK, so the first sum alone would carry -4 to -6 a lane at -2 dB and walk
 the loop a UI before the AGC has followed. While the FFE trains, the second sum must stay
@@ -1241,11 +1241,12 @@ masked. A slip is masked when, on the cycle block n is at the loop filter input,
 on or ended fewer than ``CDR_ESCAPE_DELAY`` = 32 cycles before. A masked slip has no
 effect. Slips are counted in both gears and in manual mode. The aid acts only when
 ``faid_en`` of block n's set is 1 (acquisition gear), the loop is not in manual mode and
-``cdr_track`` is 0 on the cycle block n is at the loop filter input. In TRACK and
-REACQUIRE, and in every state once the sequencer is trained, ``f`` has been trained on the
-line, and a slip there comes from a closed eye (a line level step closes it on the level
-alone until the AGC has followed), not from a frequency error, so it is counted and ends
-lock but never steps ``f``. This also covers TRACK before its GEAR commit has flipped.
+``cdr_service`` is 0 on the cycle block n is at the loop filter input. In TRACK, and in a
+REACQUIRE entered from it, ``f`` has been trained on the line, and a slip there comes from
+a closed eye (a line level step closes it on the level alone until the AGC has followed),
+not from a frequency error, so it is counted and ends lock but never steps ``f``. This also
+covers TRACK before its GEAR commit has flipped. After a loss of signal the line can return
+at another frequency, so a REACQUIRE entered from the AGC state keeps the aid.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -1334,17 +1335,18 @@ mask counts from that edge. A DSP reset ends a ramp. A ramp started by a window 
 block was captured on input edge n starts on edge n + L - 1, and the first block it can
 apply to was captured on edge n + 3.
 
-The clock recovery also reads ``vga_code``. Its level hold count (10 bits, reset 0) loads
-``CDR_LEVEL_HOLD`` = 512 on every edge at which ``vga_code`` differs from its value one edge
-before and on the edge at which lock falls, and otherwise counts down to 0. While
-``cdr_track`` is 1 on the judging cycle, a window judged with lock at 1 (so the window that
-ends lock too) or with the count above 0 starts no ramp. A line level step closes the eye
-on the level alone, and after -2 dB the AGC's first idle step comes 193 to 319 cycles after
-the step, so the first windows of a REACQUIRE entered on that closed eye would otherwise
-start a ramp and move the output. The hold spans that time and the gaps between the steps
-of a follow, and it is counted in cycles because a follow steps at least once every 512
-cycles whatever ``agc_window``. In the first bring-up (``cdr_track`` 0) the escape is
-unchanged.
+The clock recovery also reads ``vga_code``. Its level hold count (19 bits, reset 0) loads
+``CDR_LEVEL_HOLD`` = 8 cycle windows, ``2^(agc_window + 3)`` cycles with the ``agc_window``
+of the block at the loop filter input (512 at the reset value 6), on every edge at which
+``vga_code`` differs from its value one edge before and on the edge at which lock falls,
+and otherwise counts down to 0. While ``cdr_service`` is 1 on the judging cycle, a window
+judged with lock at 1 (so the window that ends lock too) or with the count above 0 starts
+no ramp. A line level step closes the eye on the level alone, and after -2 dB the AGC's
+first idle step comes 3 to 5 cycle windows after the step, so the first windows of a
+REACQUIRE entered on that closed eye would otherwise start a ramp and move the output. The
+hold spans that time and the gaps of up to 5 windows between the steps of a follow. The
+escape therefore waits at least 8 cycle windows after the last gain change, which fits in
+``t_acq`` 8,192 for ``agc_window`` up to 9. Outside service the escape is unchanged.
 
 S-curve and eye of the nominal channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2276,9 +2278,11 @@ is to train the FFE. A START in any other state is ignored.
 The sequencer also drives ``agc_fast``, 1 in the AGC state only, which gives the AGC its
 short gated windows, and ``agc_track``, 1 in TRACK and REACQUIRE, which gives it the wide
 band (see `AGC`_), so that the gain set in the AGC state holds through TRACK unless the
-level moves. ``cdr_track`` is 1 in TRACK and REACQUIRE and, once the sequencer is trained,
-in every state. The clock recovery then uses the SR detector's second sum, keeps slips from
-the frequency aid and applies the level hold to the escape (see `Clock recovery`_).
+level moves. Two outputs tell the clock recovery that the link is in service (see `Clock
+recovery`_). ``cdr_scale``, 1 in TRACK and REACQUIRE and in every state once the sequencer
+is trained, turns on the SR detector's second sum. ``cdr_service``, 1 in TRACK and in a
+REACQUIRE entered from TRACK by a loss of lock, keeps slips from the frequency aid and
+applies the level hold to the escape. It is 0 in a REACQUIRE entered from the AGC state.
 
 Each state counts its cycles from the edge it is entered on with a 16-bit timer. A timer
 ``t`` expires on the cycle the count reaches ``t`` (a value of 0 expires on the first
