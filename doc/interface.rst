@@ -759,8 +759,8 @@ whatever the AGC state left. ``rising`` resets to 0, is set by every step up and
 cleared by every step down. The band is ``B = 2 * agc_deadband`` while ``agc_track`` is 1
 and ``converging`` is 0, and ``B = agc_deadband`` otherwise, each with the
 ``agc_deadband`` of the window that is judged. The AGC follows while ``converging`` is 1
-and ``agc_track`` is 1 on this cycle and the one before, that is, from a step in TRACK
-until a gated window holds.
+and ``agc_track`` is 1 on this cycle and the one before, that is, from a step in TRACK or
+REACQUIRE until a gated window holds.
 
 In TRACK the gain therefore holds until the level leaves ``agc_target ± 2 *
 agc_deadband``. It then steps until it reaches the lowest gain whose gated mean reads above
@@ -1246,7 +1246,9 @@ REACQUIRE entered from it, ``f`` has been trained on the line, and a slip there 
 a closed eye (a line level step closes it on the level alone until the AGC has followed),
 not from a frequency error, so it is counted and ends lock but never steps ``f``. This also
 covers TRACK before its GEAR commit has flipped. After a loss of signal the line can return
-at another frequency, so a REACQUIRE entered from the AGC state keeps the aid.
+at another frequency, so a REACQUIRE entered from the AGC state keeps the aid. A change of
+the line's frequency without a loss of signal is not followed in service: REACQUIRE then
+expires into FAIL, and software starts a new bring-up.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -1335,18 +1337,25 @@ mask counts from that edge. A DSP reset ends a ramp. A ramp started by a window 
 block was captured on input edge n starts on edge n + L - 1, and the first block it can
 apply to was captured on edge n + 3.
 
-The clock recovery also reads ``vga_code``. Its level hold count (19 bits, reset 0) loads
-``CDR_LEVEL_HOLD`` = 8 cycle windows, ``2^(agc_window + 3)`` cycles with the ``agc_window``
-of the block at the loop filter input (512 at the reset value 6), on every edge at which
-``vga_code`` differs from its value one edge before and on the edge at which lock falls,
-and otherwise counts down to 0. While ``cdr_service`` is 1 on the judging cycle, a window
-judged with lock at 1 (so the window that ends lock too) or with the count above 0 starts
-no ramp. A line level step closes the eye on the level alone, and after -2 dB the AGC's
-first idle step comes 3 to 5 cycle windows after the step, so the first windows of a
-REACQUIRE entered on that closed eye would otherwise start a ramp and move the output. The
-hold spans that time and the gaps of up to 5 windows between the steps of a follow. The
-escape therefore waits at least 8 cycle windows after the last gain change, which fits in
-``t_acq`` 8,192 for ``agc_window`` up to 9. Outside service the escape is unchanged.
+The clock recovery also reads ``vga_code``. Its level hold count (20 bits, reset 0) loads
+``CDR_LEVEL_HOLD`` = 16 cycle windows, ``2^(agc_window + 4)`` cycles with the
+``agc_window`` of the set of the block at the loop filter input on that cycle (1,024 at the
+reset value 6). It loads on the edge after every edge at which ``vga_code`` changes and on
+the edge after the edge at which lock falls, and otherwise counts down to 0. While
+``cdr_service`` is 1 on the judging cycle, a window judged with lock at 1 (so the window
+that ends lock too) or with the count above 0 starts no ramp, and the adaptation engine
+holds as with ``adapt_run`` at 0 on every cycle on which ``cdr_service`` is 1 and the count
+is above 0.
+
+A line level step closes the eye on the level alone. After -2 dB the AGC's first idle step
+comes 3 to 9 cycle windows after the step (a gated window still filling at the step can
+end on the few blocks that pass), so the first windows of a REACQUIRE entered on that
+closed eye would otherwise start a ramp and move the output. The hold spans that time and
+the gaps between the steps of a follow, which are at most 5 windows with ``agc_deadband``
+up to 3. In service ``agc_deadband`` must therefore be at most 3, and ``agc_window`` at most
+8, so that the hold and the follow fit in ``t_acq`` 8,192. Holding adaptation keeps the
+feedback tap, and with it the zero of the second sum, and the levels where they were while
+the gain is off. Outside service the escape and adaptation are unchanged.
 
 S-curve and eye of the nominal channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
