@@ -747,3 +747,55 @@ part in it worked the cases below, and the proposal was not built.
    "AF-4", "medium", "With 128-block lock windows the windows that end before the first
    follow step still read the eye closed (13 to 47 percent of window phases at +2 dB, and
    both windows before the idle step at -2 dB).", "Not built.", "none"
+
+Review of the level-step revision
+---------------------------------
+
+A line level step in TRACK slipped the output with lock high in SR (the first detector
+sum's bias through an adapted DFE tap), in LR soon after a re-entry into TRACK (a false slip
+stepping the frequency aid before TRACK's GEAR commit flipped), and at 16 lanes left the
+link in FAIL (the gain frozen in REACQUIRE, an escape ramp on the level-closed eye). Three
+revisions were reviewed by engineers who had no part in them before the RTL was written.
+The first gated the aid and the escape on an AGC settling flag, and the second on the
+sequencer's trained state. The third, which was built, is in the specification (AGC; Clock
+recovery, Detector, Eye runs and cycle slips, False-lock escape; Bring-up sequencer).
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "LS-1", "high", "A hold that starts at the AGC's first step comes too late. After -2 dB the
+   first idle step comes 193 to 319 cycles after the step at the reset ``agc_window``, and a
+   128-block REACQUIRE window can be judged closed before it and start a ramp.", "The level
+   hold also loads on the fall of lock, and a window judged with lock at 1 starts no
+   ramp.", "``lr16_agc_steps_*``"
+   "LS-2", "high", "The AGC running in REACQUIRE can step the gain on the mean over the UI
+   while the loop is parked on a false zero (up to about 1.5 dB in SR), and the level hold
+   then delays the escape until it stops, so the ramp meets the eye at the wrong
+   gain.", "None. The ramp still finds the eye up to a ratio of about 1.5 dB, and the case
+   needs a real slip in TRACK that parks on a false zero (known issue).", "none"
+   "LS-3", "high", "The false slip of the LR case is judged before any AGC step, so a hold
+   taken from the AGC misses it.", "No slip steps ``f`` while ``cdr_service`` is 1 (TRACK and
+   a REACQUIRE entered from it), whatever the gear.", "``lr160_agc_steps_*``"
+   "LS-4", "medium", "A settling flag counted in cycle windows leaves gaps inside a gated
+   follow and scales with ``agc_window`` up to the whole of ``t_acq``.", "The hold is a count
+   of 16 cycle windows from the last gain change or fall of lock, and the specification
+   limits ``agc_window`` to 8 and ``agc_deadband`` to 3 in service.", "``lr16_agc_steps_*``"
+   "LS-5", "high", "The second sum is blind to the scale only while the feedback tap keeps its
+   value. Re-adapted while the gain is off, the tap leaves up to ``5 * g * (1 - g) * H_1`` a
+   lane, -9.4 a lane at +2 dB in SR and -19.6 in LR, more than the bias that slipped the SR
+   case.", "Adaptation holds while the level hold count is above 0 in service.", "``sr160_agc_steps_*_fb23*``"
+   "LS-6", "high", "Blocking the aid in every trained state stops a REACQUIRE after a loss of
+   signal from following a line that returns at another frequency.", "The aid is blocked only
+   in TRACK and in a REACQUIRE entered from TRACK (``cdr_service``). The SR second sum uses
+   ``cdr_scale``, which is 1 in every trained state.", "none (no test returns the line at
+   another frequency)"
+   "LS-7", "medium", "With the aid blocked in a REACQUIRE entered from TRACK, a change of the
+   line's frequency without a loss of signal is not followed.", "Stated in the specification.
+   REACQUIRE expires into FAIL and software starts a new bring-up.", "none"
+   "LS-8", "medium", "The SR second sum in every state makes a cursor-only FFE trained in loop
+   mode slip: the DFE tap rises to 80, the levels drift and the zero moves with them.", "SR
+   uses the second sum only while ``cdr_scale`` is 1, so training keeps the first sum.",
+   "``sr160_adapt_loop_sr_p200ppm``"
+   "LS-9", "low", "The load of the hold count was not stated to the cycle.", "It loads on the
+   edge after a change of ``vga_code`` or a fall of lock.", "clock-recovery checker"
