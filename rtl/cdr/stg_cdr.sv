@@ -10,13 +10,17 @@ module stg_cdr
     stg_dec_if.dst in_dec,
     stg_set_if.stage sets,
     input logic cdr_hold,  // every block counts as invalid for the loop
+    input logic cdr_scale,  // SR detector takes the main-cursor correction
+    input logic cdr_service,  // link in service: no aid, level hold on the escape
+    input logic [VGA_W-1:0] vga_code,
     output logic [PI_W-1:0] pi_code,
     output logic lock,
     output logic signed [FREQ_W-1:0] freq,
     output logic slip_late,
     output logic slip_early,
     output logic eye_valid,  // stage-3 input, for the AGC gate
-    output logic [EYE_COUNT_W-1:0] eye_closed
+    output logic [EYE_COUNT_W-1:0] eye_closed,
+    output logic adapt_hold  // the adaptation engine holds
 );
 
   logic [ERR_W-1:0] eye_thr;
@@ -33,6 +37,8 @@ module stg_cdr
   gear_grp_t gear;
   logic late;
   logic early;
+  logic aid_late;
+  logic aid_early;
   logic signed [PMAX_SHIFT+8:0] ramp;
   logic ramp_apply;
   logic signed [PD_W-1:0] pd_loop;
@@ -50,6 +56,7 @@ module stg_cdr
       .rst_dsp_n(rst_dsp_n),
       .in_dec(in_dec),
       .eye_thr(eye_thr),
+      .scale(cdr_scale),
       .sum_valid(sum_valid),
       .sum_tag(sum_tag),
       .pd_sum(pd_sum),
@@ -100,14 +107,21 @@ module stg_cdr
       .slip_late(slip_late),
       .slip_early(slip_early),
       .freq(freq),
+      .service(cdr_service),
+      .vga_code(vga_code),
       .escape(escape),
       .escape_tag(escape_tag),
-      .lock(lock)
+      .lock(lock),
+      .adapt_hold(adapt_hold)
   );
 
   // LOOP FILTER
   // The ramp alone moves theta beyond f, so the detector at the false zero cannot hold it back
-  assign pd_loop = ramp_apply ? '0 : pd_in;
+  assign pd_loop   = ramp_apply ? '0 : pd_in;
+
+  // In service a slip is still counted and reported but never steps F
+  assign aid_late  = late && !cdr_service;
+  assign aid_early = early && !cdr_service;
 
   stg_cdr_loop u_loop (
       .clk_dsp(clk_dsp),
@@ -117,8 +131,8 @@ module stg_cdr
       .manual_code(ctrl.manual_code),
       .pd_in(pd_loop),
       .ramp(ramp),
-      .late(late),
-      .early(early),
+      .late(aid_late),
+      .early(aid_early),
       .pi_code(pi_code),
       .freq(freq)
   );

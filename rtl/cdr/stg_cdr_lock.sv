@@ -1,4 +1,4 @@
-// Windowed lock detector of the clock recovery and the request for an escape ramp.
+// Windowed lock detector, level hold and the request for an escape ramp of the clock recovery.
 module stg_cdr_lock
   import stg_pkg::*;
 (
@@ -12,9 +12,12 @@ module stg_cdr_lock
     input logic slip_late,  // one cycle after stage 3, with the block's other values below
     input logic slip_early,
     input logic signed [FREQ_W-1:0] freq,
+    input logic service,  // cdr_service of the sequencer
+    input logic [VGA_W-1:0] vga_code,
     output logic escape,
     output logic escape_tag,
-    output logic lock
+    output logic lock,
+    output logic adapt_hold
 );
 
   localparam int unsigned WINDOW_LOG_W = 4;
@@ -26,6 +29,9 @@ module stg_cdr_lock
   localparam int unsigned GOOD_RUN_W = 2;
   localparam logic [SLIP_COUNT_W-1:0] SLIP_COUNT_MAX = '1;
   localparam logic [GOOD_RUN_W-1:0] GOOD_RUN_MAX = '1;
+  localparam int unsigned HOLD_W = 20;  // 2^(15 + CDR_LEVEL_HOLD_SHIFT) cycles at most
+  localparam int unsigned HOLD_LOG_W = $clog2(HOLD_W);
+  localparam logic [VGA_W-1:0] VGA_RESET = VGA_W'(32);  // reset code of the AGC
 
   // Stage 4 registers
   logic window_take;
@@ -66,6 +72,17 @@ module stg_cdr_lock
   logic good;
   logic bad;
   logic [GOOD_RUN_W-1:0] good_run;  // consecutive good windows before this one
+
+  // Level hold
+  logic [3:0] hold_window;  // agc_window of the stage 3 block's set
+  logic [HOLD_LOG_W-1:0] hold_log;
+  logic [VGA_W-1:0] vga_last;
+  logic lock_last;
+  logic level_change;
+  logic [HOLD_W-1:0] hold_count;
+  logic level_hold;
+  logic service_hold;
+  logic escape_window;  // the judged window asks for a ramp
 
   // STAGE 4
   always_ff @(posedge clk_dsp) begin
@@ -164,9 +181,36 @@ module stg_cdr_lock
     end
   end
 
+  // LEVEL HOLD
+  assign hold_window = sum_tag ? sets.set1.ctrl.agc_window : sets.set0.ctrl.agc_window;
+  assign hold_log = HOLD_LOG_W'(hold_window) + HOLD_LOG_W'(CDR_LEVEL_HOLD_SHIFT);
+  assign level_change = (vga_code != vga_last) || (lock_last && !lock);
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      vga_last   <= VGA_RESET;
+      lock_last  <= 1'b0;
+      hold_count <= '0;
+    end else begin
+      vga_last  <= vga_code;
+      lock_last <= lock;
+      if (level_change) begin
+        hold_count <= HOLD_W'(1) << hold_log;
+      end else if (hold_count != '0) begin
+        hold_count <= hold_count - 1'b1;
+      end
+    end
+  end
+
+  assign level_hold = hold_count != '0;
+  assign adapt_hold = service && level_hold;
+
   // FALSE-LOCK ESCAPE
-  assign escape = judge && no_slip && eye_closed && judge_gear.faid_en
-                && !judge_ctrl.cdr_manual && (judge_ctrl.esc_step != '0);
+  // In service, lock before the judgement or a running level hold keeps the ramp off
+  assign escape_window = judge && no_slip && eye_closed && judge_gear.faid_en
+                       && !judge_ctrl.cdr_manual && (judge_ctrl.esc_step != '0);
+  assign service_hold = service && (lock || level_hold);
+  assign escape = escape_window && !service_hold;
   assign escape_tag = judge_tag;
 
 endmodule

@@ -1,4 +1,4 @@
-// Decision-directed phase detector on a registered adder tree, main-cursor corrected in LR.
+// Decision-directed phase detector on a registered adder tree with its main-cursor correction.
 module stg_cdr_pd
   import stg_pkg::*;
 #(
@@ -9,6 +9,7 @@ module stg_cdr_pd
     input logic rst_dsp_n,
     stg_dec_if.dst in_dec,
     input logic [ERR_W-1:0] eye_thr,  // of the set of the block at the detector input
+    input logic scale,  // SR applies the correction to the stage 3 block
     output logic sum_valid,
     output logic sum_tag,
     output logic signed [PD_W-1:0] pd_sum,  // stage 3 input, 0 for an invalid block
@@ -144,74 +145,73 @@ module stg_cdr_pd
   end
 
   // MAIN-CURSOR CORRECTION
-  if (VARIANT == VARIANT_LR) begin : g_correction
-    localparam int unsigned CURSOR_TERM_W = ERR_W + 2;  // |g_k| <= 3 * 128
-    localparam int unsigned CURSOR_GROUP_W = CURSOR_TERM_W + $clog2(GROUP);
-    localparam int unsigned CURSOR_W = CURSOR_GROUP_W + $clog2(GROUP_COUNT);  // block sum of g
-    localparam int unsigned PRODUCT_W = CURSOR_W + FB_W;
-    localparam int unsigned CORRECTION_W = PRODUCT_W - FB_FRAC;
-    localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) <<< (FB_FRAC - 1);
+  localparam int unsigned CURSOR_TERM_W = ERR_W + 2;  // |g_k| <= 3 * 128
+  localparam int unsigned CURSOR_GROUP_W = CURSOR_TERM_W + $clog2(GROUP);
+  localparam int unsigned CURSOR_W = CURSOR_GROUP_W + $clog2(GROUP_COUNT);  // block sum of g
+  localparam int unsigned PRODUCT_W = CURSOR_W + FB_W;
+  localparam int unsigned CORRECTION_W = PRODUCT_W - FB_FRAC;
+  localparam logic signed [PRODUCT_W-1:0] HALF = PRODUCT_W'(1) <<< (FB_FRAC - 1);
 
-    typedef logic signed [CURSOR_TERM_W-1:0] cursor_term_t;
-    typedef logic signed [CURSOR_GROUP_W-1:0] cursor_group_t;
-    typedef logic signed [CORRECTION_W-1:0] correction_t;
+  typedef logic signed [CURSOR_TERM_W-1:0] cursor_term_t;
+  typedef logic signed [CURSOR_GROUP_W-1:0] cursor_group_t;
+  typedef logic signed [CORRECTION_W-1:0] correction_t;
 
-    cursor_term_t [LANES-1:0] cursor_term;
-    cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum;
-    cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum_1;
-    fb_t feedback_1;
-    logic signed [CURSOR_W-1:0] cursor_sum;
-    logic signed [PRODUCT_W-1:0] product;
-    correction_t correction;
-    correction_t correction_2;
+  cursor_term_t [LANES-1:0] cursor_term;
+  cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum;
+  cursor_group_t [GROUP_COUNT-1:0] cursor_group_sum_1;
+  fb_t feedback_1;
+  logic signed [CURSOR_W-1:0] cursor_sum;
+  logic signed [PRODUCT_W-1:0] product;
+  correction_t correction;
+  correction_t correction_2;
+  logic corrected;
 
-    // Cursor terms
-    always_comb begin
-      for (int k = 0; k < FIRST_LANE; k++) begin
-        cursor_term[k] = '0;
-      end
-      for (int k = FIRST_LANE; k < LANES; k++) begin
-        cursor_term[k] = used[k] ?
-            cursor_term_t'(in_dec.err[k-1]) * cursor_term_t'(sym_value(in_dec.sym[k-1])) : '0;
-      end
+  // Cursor terms
+  always_comb begin
+    for (int k = 0; k < FIRST_LANE; k++) begin
+      cursor_term[k] = '0;
     end
-
-    // Stage 1
-    always_comb begin
-      for (int g = 0; g < GROUP_COUNT; g++) begin
-        cursor_group_sum[g] = '0;
-        for (int k = 0; k < GROUP; k++) begin
-          cursor_group_sum[g] = cursor_group_sum[g] + cursor_group_t'(cursor_term[g*GROUP+k]);
-        end
-      end
+    for (int k = FIRST_LANE; k < LANES; k++) begin
+      cursor_term[k] = used[k] ?
+          cursor_term_t'(in_dec.err[k-1]) * cursor_term_t'(sym_value(in_dec.sym[k-1])) : '0;
     end
-
-    always_ff @(posedge clk_dsp) begin
-      cursor_group_sum_1 <= cursor_group_sum;
-      feedback_1 <= in_dec.feedback;
-    end
-
-    // Stage 2
-    always_comb begin
-      cursor_sum = '0;
-      for (int g = 0; g < GROUP_COUNT; g++) begin
-        cursor_sum = cursor_sum + CURSOR_W'(cursor_group_sum_1[g]);
-      end
-    end
-
-    assign product = PRODUCT_W'(feedback_1) * PRODUCT_W'(cursor_sum) + HALF;
-    assign correction = correction_t'(product >>> FB_FRAC);
-
-    always_ff @(posedge clk_dsp) begin
-      correction_2 <= correction;
-    end
-
-    // Negate the correction only after the rounding shift. Folding the sign into the tap moves
-    // the rounding of ties.
-    assign total = section_total - PD_W'(correction_2);
-  end else begin : g_plain
-    assign total = section_total;
   end
+
+  // Cursor stage 1
+  always_comb begin
+    for (int g = 0; g < GROUP_COUNT; g++) begin
+      cursor_group_sum[g] = '0;
+      for (int k = 0; k < GROUP; k++) begin
+        cursor_group_sum[g] = cursor_group_sum[g] + cursor_group_t'(cursor_term[g*GROUP+k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
+    cursor_group_sum_1 <= cursor_group_sum;
+    feedback_1 <= in_dec.feedback;
+  end
+
+  // Cursor stage 2
+  always_comb begin
+    cursor_sum = '0;
+    for (int g = 0; g < GROUP_COUNT; g++) begin
+      cursor_sum = cursor_sum + CURSOR_W'(cursor_group_sum_1[g]);
+    end
+  end
+
+  assign product = PRODUCT_W'(feedback_1) * PRODUCT_W'(cursor_sum) + HALF;
+  assign correction = correction_t'(product >>> FB_FRAC);
+
+  always_ff @(posedge clk_dsp) begin
+    correction_2 <= correction;
+  end
+
+  // SR takes the correction only with scale, which is read on the stage 3 cycle so that the
+  // whole block sees one value. Negate the correction only after the rounding shift. Folding
+  // the sign into the tap moves the rounding of ties.
+  assign corrected = (VARIANT == VARIANT_LR) || scale;
+  assign total = corrected ? section_total - PD_W'(correction_2) : section_total;
 
   assign sum_valid = valid_2;
   assign sum_tag = tag_2;

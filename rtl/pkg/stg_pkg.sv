@@ -54,6 +54,7 @@ package stg_pkg;
   localparam int unsigned EYE_SUM_W = 8;  // W, 0 to 128
   localparam int unsigned CDR_SIDE_BLOCKS = 2;  // blocks that give the side of an open run
   localparam int unsigned CDR_ESCAPE_DELAY = 32;  // ramp blocks before the eye is looked at
+  localparam int unsigned CDR_LEVEL_HOLD_SHIFT = 4;  // level hold of 16 AGC cycle windows
 
   // LATENCIES IN DSP CYCLES
   localparam int unsigned LAT_IN = 1;

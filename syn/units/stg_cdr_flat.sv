@@ -18,13 +18,17 @@ module stg_cdr_flat
     input  set_t                          set1,
     input  logic                          work_tag,
     input  logic                          cdr_hold,
+    input  logic                          cdr_scale,
+    input  logic                          cdr_service,
+    input  logic        [      VGA_W-1:0] vga_code,
     output logic        [       PI_W-1:0] pi_code,
     output logic                          lock,
     output logic signed [     FREQ_W-1:0] freq,
     output logic                          slip_late,
     output logic                          slip_early,
     output logic                          eye_valid,
-    output logic        [EYE_COUNT_W-1:0] eye_closed
+    output logic        [EYE_COUNT_W-1:0] eye_closed,
+    output logic                          adapt_hold
 );
   stg_dec_if #(.LANES(LANES)) in_dec ();
   stg_set_if sets ();
@@ -44,18 +48,22 @@ module stg_cdr_flat
       .LANES  (LANES),
       .VARIANT(VARIANT)
   ) u_cdr (
-      .clk_dsp   (clk_dsp),
-      .rst_dsp_n (rst_dsp_n),
-      .in_dec    (in_dec.dst),
-      .sets      (sets.stage),
-      .cdr_hold  (cdr_hold),
-      .pi_code   (pi_code),
-      .lock      (lock),
-      .freq      (freq),
-      .slip_late (slip_late),
-      .slip_early(slip_early),
-      .eye_valid (eye_valid),
-      .eye_closed(eye_closed)
+      .clk_dsp    (clk_dsp),
+      .rst_dsp_n  (rst_dsp_n),
+      .in_dec     (in_dec.dst),
+      .sets       (sets.stage),
+      .cdr_hold   (cdr_hold),
+      .cdr_scale  (cdr_scale),
+      .cdr_service(cdr_service),
+      .vga_code   (vga_code),
+      .pi_code    (pi_code),
+      .lock       (lock),
+      .freq       (freq),
+      .slip_late  (slip_late),
+      .slip_early (slip_early),
+      .eye_valid  (eye_valid),
+      .eye_closed (eye_closed),
+      .adapt_hold (adapt_hold)
   );
 
 endmodule
