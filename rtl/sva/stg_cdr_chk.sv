@@ -1,9 +1,10 @@
-// Assertions of the clock recovery: detector, loop recurrence, code step bounds, slips and ramp.
+// Assertions of the clock recovery: detector, loop, code step bounds, slips, ramp and level hold.
 module stg_cdr_chk
   import stg_pkg::*;
 #(
     parameter int unsigned LANES = 160,
-    parameter variant_e VARIANT = VARIANT_LR
+    parameter variant_e VARIANT = VARIANT_LR,
+    parameter int unsigned HOLD_W = 20  // level hold count
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
@@ -37,7 +38,14 @@ module stg_cdr_chk
     input logic early,
     input logic [PI_W-1:0] pi_code,
     input logic slip_late,
-    input logic slip_early
+    input logic slip_early,
+    input logic cdr_scale,
+    input logic cdr_service,
+    input logic [VGA_W-1:0] vga_code,
+    input logic lock,
+    input logic [HOLD_W-1:0] hold_count,
+    input logic escape_window,
+    input logic adapt_hold
 );
 
   localparam int unsigned SUM_DELAY = LAT_PD - 1;  // in_dec to the stage 3 input
@@ -45,9 +53,11 @@ module stg_cdr_chk
   localparam longint THETA_MOD = longint'(1) << THETA_W;
   localparam int unsigned ACC_FRAC = PHASE_FRAC + FREQ_ACC_FRAC;
   localparam longint ACC_LIMIT = longint'(FREQ_MAX) <<< FREQ_ACC_FRAC;
+  localparam logic [VGA_W-1:0] VGA_RESET = VGA_W'(32);
 
+  // First sum alone, or with the main-cursor correction
   function automatic longint detector(sym_t [LANES-1:0] sym, err_t [LANES-1:0] err,
-                                      logic [LANES-1:0] rail, fb_t feedback);
+                                      logic [LANES-1:0] rail, fb_t feedback, bit corrected);
     longint pd;
     longint g;
     longint now;
@@ -62,7 +72,7 @@ module stg_cdr_chk
         g += last * sym_value(sym[k-1]);
       end
     end
-    if (VARIANT == VARIANT_SR) return pd;
+    if (!corrected) return pd;
     return pd - ((longint'(feedback) * g + 64) >>> 7);
   endfunction
 
@@ -109,7 +119,9 @@ module stg_cdr_chk
   // HISTORY
   logic [SUM_DELAY:1] valid_history;
   logic [SUM_DELAY:1] tag_history;
-  longint pd_history[SUM_DELAY];
+  longint pd_history[SUM_DELAY];  // first sum alone
+  longint corrected_history[SUM_DELAY];
+  longint pd_expected;  // of the stage 3 block, with the scale of its cycle
   int closed_history[SUM_DELAY];
   ctrl_grp_t ctrl;
   gear_grp_t gear;
@@ -118,6 +130,9 @@ module stg_cdr_chk
   logic [THETA_W-1:0] theta_expected_q;  // theta + f + p of the last update
   longint integral_q;  // i + aid of the block in the loop stage
   longint integrator_expected_q;
+  longint plain_q;  // i alone of the block in the loop stage
+  longint plain_expected_q;
+  logic service_slip_q;  // a slip of the block in the loop stage was classified in service
   logic [PI_W-1:0] freq_code_q;  // floor(theta + f) of the last update
   logic [PI_W-1:0] code_q;
   int settled;
@@ -159,17 +174,24 @@ module stg_cdr_chk
   always_ff @(posedge clk_dsp) begin
     valid_history <= {valid_history[SUM_DELAY-1:1], in_valid};
     tag_history <= {tag_history[SUM_DELAY-1:1], in_tag};
-    pd_history[0] <= in_valid ? detector(in_sym, in_err, in_rail, in_feedback) : 0;
+    pd_history[0] <= in_valid ? detector(in_sym, in_err, in_rail, in_feedback, 1'b0) : 0;
+    corrected_history[0] <= in_valid ? detector(in_sym, in_err, in_rail, in_feedback, 1'b1) : 0;
     closed_history[0] <= closed_count(in_err, in_tag ? set1 : set0);
     for (int i = 1; i < SUM_DELAY; i++) begin
       pd_history[i] <= pd_history[i-1];
+      corrected_history[i] <= corrected_history[i-1];
       closed_history[i] <= closed_history[i-1];
     end
     proportional_q <= proportional(longint'(pd_loop), longint'(ramp), gear);
     step_bounded_q <= gear.pmax <= 8'(STEP_PMAX);
     theta_expected_q <= THETA_W'(longint'(theta) + longint'(freq) + proportional_q + THETA_MOD);
-    integral_q <= integral_step(longint'(pd_loop), late, early, gear);
+    integral_q <= integral_step(
+        longint'(pd_loop), late && !cdr_service, early && !cdr_service, gear
+    );
     integrator_expected_q <= clamp_integrator(longint'(integrator) + integral_q);
+    plain_q <= integral_step(longint'(pd_loop), 1'b0, 1'b0, gear);
+    plain_expected_q <= clamp_integrator(longint'(integrator) + plain_q);
+    service_slip_q <= cdr_service && (late || early);
     freq_code_q <= PI_W'((longint'(theta) + longint'(freq) + THETA_MOD) >> PHASE_FRAC);
     code_q <= theta[THETA_W-1-:PI_W];
     if (!rst_dsp_n) begin
@@ -202,7 +224,10 @@ module stg_cdr_chk
     end
   end
 
-  assign step_offset   = code_offset(theta[THETA_W-1-:PI_W], freq_code_q);
+  assign pd_expected = ((VARIANT == VARIANT_LR) || cdr_scale) ?
+      corrected_history[SUM_DELAY-1] : pd_history[SUM_DELAY-1];
+
+  assign step_offset = code_offset(theta[THETA_W-1-:PI_W], freq_code_q);
   assign manual_offset = code_offset(theta[THETA_W-1-:PI_W], code_q);
 
   // RUN CLASSIFIER
@@ -289,6 +314,33 @@ module stg_cdr_chk
     end
   end
 
+  // LEVEL HOLD
+  logic [VGA_W-1:0] vga_q;
+  logic lock_q;
+  logic hold_load;
+  longint hold_value;  // 2^(agc_window + 4) of the stage 3 block's set
+  longint hold_value_q;
+  longint hold_count_q;
+  logic late_q;
+  logic early_q;
+
+  assign hold_load  = (vga_code != vga_q) || (lock_q && !lock);
+  assign hold_value = longint'(1) << (int'(ctrl.agc_window) + CDR_LEVEL_HOLD_SHIFT);
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      vga_q  <= VGA_RESET;
+      lock_q <= 1'b0;
+    end else begin
+      vga_q  <= vga_code;
+      lock_q <= lock;
+    end
+    hold_value_q <= hold_value;
+    hold_count_q <= longint'(hold_count);
+    late_q <= late;
+    early_q <= early;
+  end
+
   // DETECTOR LATENCY
   a_sum_valid :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -300,7 +352,7 @@ module stg_cdr_chk
 
   a_detector :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    (settled > SUM_DELAY) |-> longint'(pd_sum) == pd_history[SUM_DELAY-1]);
+    (settled > SUM_DELAY) |-> longint'(pd_sum) == pd_expected);
 
   a_closed_count :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -414,6 +466,42 @@ module stg_cdr_chk
   a_ramp_masks :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) ramp_on |-> masked);
 
+  // SERVICE
+  a_service_aid_off :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (settled > LAT_PD) && service_slip_q && !manual |=> longint'(integrator) == plain_expected_q);
+
+  a_service_slip_reported :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    cdr_service |=> (slip_late == late_q) && (slip_early == early_q));
+
+  a_hold_reset :
+  assert property (@(posedge clk_dsp) !rst_dsp_n |=> hold_count == '0);
+
+  a_hold_load :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    hold_load |=> longint'(hold_count) == hold_value_q);
+
+  a_hold_count_down :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    !hold_load && (hold_count != '0) |=> longint'(hold_count) == hold_count_q - 1);
+
+  a_hold_rest :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    !hold_load && (hold_count == '0) |=> hold_count == '0);
+
+  a_adapt_hold :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    adapt_hold == (cdr_service && (hold_count != '0)));
+
+  a_escape_held :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    !ramp_on && cdr_service && (lock || (hold_count != '0)) |=> !ramp_on);
+
+  a_escape_free :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    !ramp_on && escape_window && !(cdr_service && (lock || (hold_count != '0))) |=> ramp_on);
+
 endmodule
 
 bind stg_cdr stg_cdr_chk #(
@@ -452,5 +540,12 @@ bind stg_cdr stg_cdr_chk #(
     .early(early),
     .pi_code(pi_code),
     .slip_late(slip_late),
-    .slip_early(slip_early)
+    .slip_early(slip_early),
+    .cdr_scale(cdr_scale),
+    .cdr_service(cdr_service),
+    .vga_code(vga_code),
+    .lock(lock),
+    .hold_count(u_lock.hold_count),
+    .escape_window(u_lock.escape_window),
+    .adapt_hold(adapt_hold)
 );

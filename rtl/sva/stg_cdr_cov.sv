@@ -1,13 +1,25 @@
-// Cover points of the clock recovery: gear shifts near a phase-code wrap and during a ramp.
+// Cover points of the clock recovery: gear shifts near wraps and ramps, and the service rules.
 module stg_cdr_cov
   import stg_pkg::*;
-(
+#(
+    parameter variant_e VARIANT = VARIANT_LR
+) (
     input logic                 clk_dsp,
     input logic                 rst_dsp_n,
     input gear_grp_t            gear,
     input logic      [PI_W-1:0] pi_code,
     input logic                 ramp_apply,
-    input logic                 lock
+    input logic                 lock,
+    input logic                 sum_valid,
+    input logic                 corrected,
+    input logic                 correction_nonzero,
+    input logic                 cdr_service,
+    input logic                 manual,
+    input logic                 late,
+    input logic                 early,
+    input logic                 ramp_on,
+    input logic                 escape_window,
+    input logic                 escape
 );
   // A shift counts as during a wrap when the two are at most two loop latencies apart
   localparam int unsigned NEAR = 32;
@@ -71,13 +83,36 @@ module stg_cdr_cov
   c_cdr_gear_shift_ramp :
   cover property (shift && ramp_apply);
 
+  // SERVICE
+  if (VARIANT == VARIANT_SR) begin : g_sr
+    c_cdr_sr_corrected :
+    cover property (sum_valid && corrected && correction_nonzero);
+  end
+
+  c_cdr_service_slip_kept :
+  cover property (cdr_service && (late || early) && gear.faid_en && !manual);
+  c_cdr_service_escape_held :
+  cover property (escape_window && !ramp_on && !escape);
+
 endmodule
 
-bind stg_cdr stg_cdr_cov u_cov (
+bind stg_cdr stg_cdr_cov #(
+    .VARIANT(VARIANT)
+) u_cov (
     .clk_dsp(clk_dsp),
     .rst_dsp_n(rst_dsp_n),
     .gear(gear),
     .pi_code(pi_code),
     .ramp_apply(ramp_apply),
-    .lock(lock)
+    .lock(lock),
+    .sum_valid(sum_valid),
+    .corrected(u_pd.corrected),
+    .correction_nonzero(u_pd.correction_2 != '0),
+    .cdr_service(cdr_service),
+    .manual(ctrl.cdr_manual),
+    .late(late),
+    .early(early),
+    .ramp_on(u_freq.ramp_on),
+    .escape_window(u_lock.escape_window),
+    .escape(escape)
 );

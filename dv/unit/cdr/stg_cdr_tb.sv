@@ -27,6 +27,9 @@ module stg_cdr_tb;
   logic agc_run = 1'b1;
   logic agc_fast = 1'b0;
   logic agc_track = 1'b0;
+  logic cdr_scale = 1'b0;
+  logic cdr_service = 1'b0;
+  logic [VGA_W-1:0] cdr_vga_code = 6'd32;  // vga_code seen by the clock recovery
 
   stg_set_if sets ();
   assign sets.set0 = set0;
@@ -61,6 +64,7 @@ module stg_cdr_tb;
   logic slip_early;
   logic eye_valid;
   logic [EYE_COUNT_W-1:0] eye_closed;
+  logic adapt_hold;
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -121,18 +125,22 @@ module stg_cdr_tb;
       .LANES  (LANES),
       .VARIANT(VARIANT)
   ) u_cdr (
-      .clk_dsp   (clk_dsp),
-      .rst_dsp_n (rst_dsp_n),
-      .in_dec    (dec.dst),
-      .sets      (sets.stage),
-      .cdr_hold  (cdr_hold),
-      .pi_code   (pi_code),
-      .lock      (lock),
-      .freq      (freq),
-      .slip_late (slip_late),
-      .slip_early(slip_early),
-      .eye_valid (eye_valid),
-      .eye_closed(eye_closed)
+      .clk_dsp    (clk_dsp),
+      .rst_dsp_n  (rst_dsp_n),
+      .in_dec     (dec.dst),
+      .sets       (sets.stage),
+      .cdr_hold   (cdr_hold),
+      .cdr_scale  (cdr_scale),
+      .cdr_service(cdr_service),
+      .vga_code   (cdr_vga_code),
+      .pi_code    (pi_code),
+      .lock       (lock),
+      .freq       (freq),
+      .slip_late  (slip_late),
+      .slip_early (slip_early),
+      .eye_valid  (eye_valid),
+      .eye_closed (eye_closed),
+      .adapt_hold (adapt_hold)
   );
 
   // ENVIRONMENT
@@ -697,6 +705,86 @@ module stg_cdr_tb;
     cdr_hold = 1'b0;
     wait_cycles(3000);
     expect_that(lock, "hold: lock after the hold");
+  endtask
+
+  // IN SERVICE
+  longint service_aid_cycles = 0;  // aid applied to F after a cycle with cdr_service
+  longint held_windows = 0;  // windows that asked for a ramp and were held
+  longint adapt_hold_cycles = 0;
+  logic service_q = 1'b0;
+
+  always @(posedge clk_dsp) begin
+    if (rst_dsp_n) begin
+      if (service_q && u_cdr.u_loop.aid_3 != '0) service_aid_cycles++;
+      if (u_cdr.u_lock.escape_window && !u_cdr.escape && !u_cdr.u_freq.ramp_on) held_windows++;
+      adapt_hold_cycles += adapt_hold;
+    end
+    service_q <= cdr_service;
+  end
+
+  // Acquisition gear with cdr_service 1: a slip is counted and ends lock but never steps F,
+  // and the fall of lock loads the level hold. Then from a false zero a level hold kept
+  // loaded by VGA steps holds every escape window, and the ramp starts once it runs out.
+  task automatic test_service();
+    /*verilator no_inline_task*/
+    localparam int HOLD_CYCLES = 1 << (6 + CDR_LEVEL_HOLD_SHIFT);
+    longint lock_time;
+    longint late_before;
+    longint waited = 0;
+    longint fell_at = -1;
+    int false_zero = (VARIANT == VARIANT_LR) ? 10 : 9;
+
+    cdr_scale = 1'b1;
+    start_loop(eye_centre(), 0.0, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "service: lock at the eye with cdr_scale 1");
+    if (lock_time < 0) return;
+    @(negedge clk_dsp);
+    cdr_service = 1'b1;
+    wait_cycles(2000);
+    expect_that(lock && !adapt_hold, "service: lock held in service, no level hold");
+
+    // Slip in the acquisition gear
+    late_before = slips_late_seen;
+    adapt_hold_cycles = 0;
+    phase_push = 2;
+    push_cycles = 64;
+    while (waited < 3000 || (fell_at >= 0 && cycle - fell_at < HOLD_CYCLES + 8)) begin
+      wait_cycles(1);
+      waited++;
+      if (!lock && fell_at < 0) fell_at = cycle;
+    end
+    $display(
+        "service: %0d late slips counted, lock fell %0d, aid applied on %0d cycles, adapt_hold on %0d cycles",
+        slips_late_seen - late_before, fell_at >= 0, service_aid_cycles, adapt_hold_cycles);
+    expect_that(slips_late_seen - late_before >= 1, "service: the push is counted as a late slip");
+    expect_that(fell_at >= 0, "service: loss of lock follows the slip");
+    expect_that(service_aid_cycles == 0, "service: no slip steps F while cdr_service is 1");
+    expect_that(adapt_hold_cycles >= HOLD_CYCLES, $sformatf(
+                "service: adapt_hold for the %0d cycles of the hold after the fall of lock",
+                HOLD_CYCLES));
+
+    // Escape held at a false zero while vga_code keeps moving
+    cdr_service = 1'b0;
+    start_loop(false_zero, 0.0, taps_set(1'b0));
+    @(negedge clk_dsp);
+    cdr_service = 1'b1;
+    held_windows = 0;
+    for (int i = 0; i < 12; i++) begin
+      cdr_vga_code = (i % 2 == 0) ? 6'd33 : 6'd32;
+      wait_cycles(HOLD_CYCLES / 2);
+    end
+    $display("service: %0d escape windows held, %0d ramp cycles while vga_code moved",
+             held_windows, ramp_cycles);
+    expect_that(held_windows > 0, "service: a window at the false zero asks for a ramp");
+    expect_that(ramp_cycles == 0, "service: no ramp while the level hold runs");
+    wait_lock(3 * T_ACQ, lock_time);
+    $display("service: lock %0d cycles after the last VGA step, %0d ramp cycles", lock_time,
+             ramp_cycles);
+    expect_that(ramp_cycles > 0, "service: the ramp starts once the hold has run out");
+    expect_that(lock_time >= 0, "service: lock from the false zero after the hold");
+    cdr_service = 1'b0;
+    cdr_scale = 1'b0;
   endtask
 
   // TRACKING UNDER JITTER AND GEAR SHIFTS
@@ -1412,6 +1500,7 @@ module stg_cdr_tb;
       "gear_ramp": test_gear_ramp();
       "slip": test_slip();
       "hold": test_hold();
+      "service": test_service();
       "track_jitter": test_track_jitter(0.0);
       "track_jitter_p200": test_track_jitter(200.0);
       "track_jitter_m200": test_track_jitter(-200.0);
