@@ -38,6 +38,8 @@ module seq_fv
   logic                       agc_track;
   logic                       adapt_run;
   logic                       cdr_hold;
+  logic                       cdr_scale;
+  logic                       cdr_service;
   seq_state_e                 state;
   logic                       bringup_done;
   logic                       bringup_fail;
@@ -92,6 +94,8 @@ module seq_fv
       .agc_track(agc_track),
       .adapt_run(adapt_run),
       .cdr_hold(cdr_hold),
+      .cdr_scale(cdr_scale),
+      .cdr_service(cdr_service),
       .state(state),
       .bringup_done(bringup_done),
       .bringup_fail(bringup_fail),
@@ -160,6 +164,9 @@ module seq_fv
   logic [BRINGUP_W-1:0] length_q;
   logic [BRINGUP_W-1:0] bringup_prev;
   logic track_done_q;
+  logic from_track_q;  // the last REACQUIRE was entered from TRACK
+  logic agc_run_row;
+  logic adapt_run_row;
 
   assign track_done = (state == SEQ_TRACK) && seq.seq_req && seq.seq_done && u_seq.req_current_q;
 
@@ -224,7 +231,15 @@ module seq_fv
     bringup_prev <= bringup_cycles;
     if (!rst_dsp_n || (start && (state inside {SEQ_IDLE, SEQ_FAIL}))) trained_q <= 1'b0;
     else if (track_done) trained_q <= 1'b1;
+    if (!rst_dsp_n) from_track_q <= 1'b0;
+    else if (expected == SEQ_REACQUIRE && state != SEQ_REACQUIRE)
+      from_track_q <= state == SEQ_TRACK;
   end
+
+  // LOOP ENABLES AND SERVICE OUTPUTS
+  // The rows of the state table, and the service flag of a REACQUIRE from the state it left
+  assign agc_run_row   = state inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_REACQUIRE, SEQ_FAIL};
+  assign adapt_run_row = state inside {SEQ_IDLE, SEQ_FFE, SEQ_MLSE, SEQ_TRACK};
 
   // PROPERTIES
   logic bounded;
@@ -257,6 +272,15 @@ module seq_fv
       a_bringup_held : assert (length_taken_q || bringup_cycles == bringup_prev);
       a_trained : assert (trained_q == u_seq.trained_q);
       a_lock_seen : assert (lock_seen_q == u_seq.lock_q);
+
+      a_agc_run : assert (agc_run == agc_run_row);
+      a_adapt_run : assert (adapt_run == adapt_run_row);
+      a_cdr_hold : assert (cdr_hold == (state == SEQ_WAIT_SIGNAL));
+      a_agc_fast : assert (agc_fast == (state == SEQ_AGC));
+      a_agc_track : assert (agc_track == (state inside {SEQ_TRACK, SEQ_REACQUIRE}));
+      a_cdr_scale : assert (cdr_scale == ((state inside {SEQ_TRACK, SEQ_REACQUIRE}) || trained_q));
+      a_cdr_service :
+      assert (cdr_service == ((state == SEQ_TRACK) || (state == SEQ_REACQUIRE && from_track_q)));
 
       // Lemmas: the sequencer stops its count on the edge that enters WAIT_SIGNAL or FAIL, one
       // edge before this one

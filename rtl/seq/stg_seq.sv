@@ -16,6 +16,8 @@ module stg_seq
     output logic                            agc_track,
     output logic                            adapt_run,
     output logic                            cdr_hold,
+    output logic                            cdr_scale,
+    output logic                            cdr_service,
     output seq_state_e                      state,
     output logic                            bringup_done,
     output logic                            bringup_fail,
@@ -41,6 +43,7 @@ module stg_seq
   logic lock_q;
   logic lock_fall;
   logic trained_q;
+  logic service_q;  // REACQUIRE was entered from TRACK
   logic grant_state;
   logic abort_q;
 
@@ -134,6 +137,7 @@ module stg_seq
       timer_q   <= '0;
       lock_q    <= 1'b0;
       trained_q <= 1'b0;
+      service_q <= 1'b0;
     end else begin
       state_q <= state_next;
       lock_q  <= lock;
@@ -146,6 +150,9 @@ module stg_seq
         trained_q <= 1'b0;
       end else if (track_done) begin
         trained_q <= 1'b1;
+      end
+      if (state_next == SEQ_REACQUIRE && state_q != SEQ_REACQUIRE) begin
+        service_q <= state_q == SEQ_TRACK;
       end
     end
   end
@@ -224,14 +231,20 @@ module stg_seq
       end
       SEQ_FAIL: agc_run = 1'b1;
       SEQ_WAIT_SIGNAL: cdr_hold = 1'b1;
-      SEQ_AGC: agc_run = 1'b1;
+      SEQ_AGC, SEQ_REACQUIRE: agc_run = 1'b1;
       SEQ_FFE, SEQ_MLSE: adapt_run = 1'b1;
       default: ;
     endcase
   end
 
-  assign agc_fast  = state_q == SEQ_AGC;
-  assign agc_track = state_q == SEQ_TRACK;
+  assign agc_fast = state_q == SEQ_AGC;
+  assign agc_track = (state_q == SEQ_TRACK) || (state_q == SEQ_REACQUIRE);
+
+  // SERVICE OUTPUTS
+  // A REACQUIRE entered from the AGC state follows a loss of signal, after which the line can
+  // return at another frequency, so it keeps the frequency aid.
+  assign cdr_scale = (state_q == SEQ_TRACK) || (state_q == SEQ_REACQUIRE) || trained_q;
+  assign cdr_service = (state_q == SEQ_TRACK) || (state_q == SEQ_REACQUIRE && service_q);
 
   // EVENTS AND BRING-UP TIME
   // TRACK's commit done completes the bring-up even when a loss of signal or of lock leaves

@@ -4,45 +4,48 @@ module stg_core_cov
 #(
     parameter variant_e VARIANT = VARIANT_LR
 ) (
-    input logic        clk_dsp,
-    input logic        rst_dsp_n,
-    input logic        pclk,
-    input logic        presetn,
-    input logic        psel,
-    input logic        penable,
-    input logic        adc_valid,
-    input logic        rx_valid,
-    input seq_state_e  seq_state,
-    input logic        flip,
-    input group_mask_t commit_mask,  // mask of the running commit
-    input logic        owner_seq,    // the running commit is the sequencer's
-    input set_t        work_set,
-    input set_t        free_set,
-    input logic        sw_request,
-    input logic        sw_active,
-    input logic        sw_grant,
-    input logic        sw_abort,
-    input logic        sw_done,
-    input logic        seq_start,
-    input logic        seq_done
+    input logic                    clk_dsp,
+    input logic                    rst_dsp_n,
+    input logic                    pclk,
+    input logic                    presetn,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    adc_valid,
+    input logic                    rx_valid,
+    input seq_state_e              seq_state,
+    input logic        [VGA_W-1:0] vga_code,
+    input logic                    flip,
+    input group_mask_t             commit_mask,  // mask of the running commit
+    input logic                    owner_seq,    // the running commit is the sequencer's
+    input set_t                    work_set,
+    input set_t                    free_set,
+    input logic                    sw_request,
+    input logic                    sw_active,
+    input logic                    sw_grant,
+    input logic                    sw_abort,
+    input logic                    sw_done,
+    input logic                    seq_start,
+    input logic                    seq_done
 );
   localparam int unsigned PCLK_QUIET = 8;  // DSP cycles without a pclk edge
 
   // PREVIOUS CYCLE
   // Sampled without reset, so that the edge of a reset itself can be seen
-  logic             rst_dsp_q;
-  logic             rx_valid_q;
-  seq_state_e       seq_state_q;
-  logic             presetn_q;
-  logic             rst_dsp_at_pclk_q;
-  logic             pclk_q;
-  logic       [3:0] pclk_quiet_q;
-  logic             pclk_stopped;
+  logic                   rst_dsp_q;
+  logic                   rx_valid_q;
+  seq_state_e             seq_state_q;
+  logic                   presetn_q;
+  logic                   rst_dsp_at_pclk_q;
+  logic                   pclk_q;
+  logic       [      3:0] pclk_quiet_q;
+  logic                   pclk_stopped;
+  logic       [VGA_W-1:0] vga_code_q;
 
   always_ff @(posedge clk_dsp) begin
     rst_dsp_q   <= rst_dsp_n;
     rx_valid_q  <= rx_valid;
     seq_state_q <= seq_state;
+    vga_code_q  <= vga_code;
     pclk_q      <= pclk;
     if (pclk != pclk_q) begin
       pclk_quiet_q <= '0;
@@ -168,6 +171,11 @@ module stg_core_cov
   c_commit_abort_leaving_fail :
   cover property (@(posedge clk_dsp) disable iff (!rst_dsp_n) sw_abort && seq_state_q == SEQ_FAIL);
 
+  // AGC STEPS IN SERVICE
+  c_agc_step_in_reacquire :
+  cover property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      seq_state == SEQ_REACQUIRE && seq_state_q == SEQ_REACQUIRE && vga_code != vga_code_q);
+
   // MLSE ENABLE
   if (VARIANT == VARIANT_LR) begin : g_lr
     c_commit_mlse_on_in_idle :
@@ -232,6 +240,7 @@ bind stg_pam4rx_core stg_core_cov #(
     .adc_valid(adc_valid),
     .rx_valid(rx_valid),
     .seq_state(seq_state),
+    .vga_code(vga_code),
     .flip(flip),
     .commit_mask(u_commit.mask_q),
     .owner_seq(u_commit.owner_seq_q),

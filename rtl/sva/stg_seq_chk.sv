@@ -30,6 +30,8 @@ module stg_seq_chk
     input logic agc_fast,
     input logic agc_track,
     input logic cdr_hold,
+    input logic cdr_scale,
+    input logic cdr_service,
     input logic bringup_done,
     input logic bringup_fail,
     input logic [BRINGUP_W-1:0] bringup_cycles
@@ -325,11 +327,47 @@ module stg_seq_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
       cdr_hold |-> state_q == SEQ_WAIT_SIGNAL && !agc_run);
 
-  // The AGC's TRACK band and long windows apply in TRACK only, where its steps are allowed
+  a_agc_run :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      agc_run == (state_q inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_REACQUIRE, SEQ_FAIL}));
+
+  // The AGC's wide band applies in TRACK and REACQUIRE, so a follow started in TRACK goes on
+  // through a re-acquisition
   a_agc_track :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-      agc_track == (state_q == SEQ_TRACK) && agc_fast == (state_q == SEQ_AGC) &&
+      agc_track == (state_q inside {SEQ_TRACK, SEQ_REACQUIRE}) && agc_fast == (state_q == SEQ_AGC) &&
       (!agc_track || agc_run) && (!agc_fast || agc_run));
+
+  // SERVICE OUTPUTS
+  logic reacquire_entry;
+  logic from_track;  // the current REACQUIRE was entered from TRACK
+  logic from_track_q;
+
+  assign reacquire_entry = state_q == SEQ_REACQUIRE && (first_cycle || state_seen != SEQ_REACQUIRE);
+  assign from_track = reacquire_entry ? (state_seen == SEQ_TRACK) : from_track_q;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      from_track_q <= 1'b0;
+    end else begin
+      from_track_q <= from_track;
+    end
+  end
+
+  a_reacquire_entry :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      reacquire_entry |-> !first_cycle && state_seen inside {SEQ_TRACK, SEQ_AGC});
+
+  a_cdr_scale :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      cdr_scale == (state_q inside {SEQ_TRACK, SEQ_REACQUIRE} || trained_q));
+
+  a_cdr_service :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      cdr_service == (state_q == SEQ_TRACK || (state_q == SEQ_REACQUIRE && from_track)));
+
+  a_service_scaled :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) cdr_service |-> cdr_scale);
 
 endmodule
 
@@ -362,6 +400,8 @@ bind stg_seq stg_seq_chk #(
     .agc_fast(agc_fast),
     .agc_track(agc_track),
     .cdr_hold(cdr_hold),
+    .cdr_scale(cdr_scale),
+    .cdr_service(cdr_service),
     .bringup_done(bringup_done),
     .bringup_fail(bringup_fail),
     .bringup_cycles(bringup_cycles)

@@ -95,7 +95,11 @@ module stg_pam4rx_core
   logic                                     eye_valid;
   logic        [EYE_COUNT_W-1:0]            eye_closed;
   logic                                     adapt_run;
+  logic                                     adapt_hold;
+  logic                                     adapt_engine_run;
   logic                                     cdr_hold;
+  logic                                     cdr_scale;
+  logic                                     cdr_service;
   seq_state_e                               seq_state;
   logic                                     bringup_done;
   logic                                     bringup_fail;
@@ -157,6 +161,8 @@ module stg_pam4rx_core
       .agc_track     (agc_track),
       .adapt_run     (adapt_run),
       .cdr_hold      (cdr_hold),
+      .cdr_scale     (cdr_scale),
+      .cdr_service   (cdr_service),
       .state         (seq_state),
       .bringup_done  (bringup_done),
       .bringup_fail  (bringup_fail),
@@ -250,28 +256,35 @@ module stg_pam4rx_core
       .LANES  (LANES),
       .VARIANT(VARIANT)
   ) u_cdr (
-      .clk_dsp   (clk_dsp),
-      .rst_dsp_n (rst_dsp_n),
-      .in_dec    (slc_dec.dst),
-      .sets      (sets.stage),
-      .cdr_hold  (cdr_hold),
-      .pi_code   (pi_code),
-      .lock      (lock),
-      .freq      (freq),
-      .slip_late (slip_late),
-      .slip_early(slip_early),
-      .eye_valid (eye_valid),
-      .eye_closed(eye_closed)
+      .clk_dsp    (clk_dsp),
+      .rst_dsp_n  (rst_dsp_n),
+      .in_dec     (slc_dec.dst),
+      .sets       (sets.stage),
+      .cdr_hold   (cdr_hold),
+      .cdr_scale  (cdr_scale),
+      .cdr_service(cdr_service),
+      .vga_code   (vga_code),
+      .pi_code    (pi_code),
+      .lock       (lock),
+      .freq       (freq),
+      .slip_late  (slip_late),
+      .slip_early (slip_early),
+      .eye_valid  (eye_valid),
+      .eye_closed (eye_closed),
+      .adapt_hold (adapt_hold)
   );
 
   // ADAPTATION
+  // The level hold stops the engine only, so adapt_run keeps the sequencer's state table
+  assign adapt_engine_run = adapt_run && !adapt_hold;
+
   stg_adapt #(
       .LANES  (LANES),
       .VARIANT(VARIANT)
   ) u_adapt (
       .clk_dsp  (clk_dsp),
       .rst_dsp_n(rst_dsp_n),
-      .adapt_run(adapt_run),
+      .adapt_run(adapt_engine_run),
       .flip     (flip),
       .trim_blk (trim_blk.dst),
       .slc_dec  (slc_dec.dst),
