@@ -228,13 +228,20 @@ task automatic make_channel(stg_taps_file taps, pattern_e pattern, bit precode, 
   tx = new(pattern, seed, precode);
   tx.set_fir(taps.tx_fir, taps.tx_main);
   channel = new(tx, pulse_table(nominal), seed + 1);
-  pi = new(PI_LATENCY);
+  pi = new(pi_latency());
   adc = new(channel, pi, seed + 2);
   sink = new(tx);
   sink.armed = 1'b0;
   sink.report_errors = 1'b0;
   sink.max_search_blocks = 4000;
 endtask
+
+// Cycles from pi_code to the sampling phase, PI_LATENCY unless +pi_latency gives another
+function automatic int pi_latency();
+  int value;
+  if ($value$plusargs("pi_latency=%d", value)) return value;
+  return PI_LATENCY;
+endfunction
 
 function automatic string cases_dir();
   string path;
@@ -248,10 +255,13 @@ function automatic string pulse_table(bit nominal);
   return {cases_dir(), (VARIANT == VARIANT_LR) ? "/pulse_lr.txt" : "/pulse_sr.txt"};
 endfunction
 
+// Taps file of the variant, or of +taps for a line of its own
 function automatic stg_taps_file load_taps();
-  stg_taps_file taps = new(
-      {cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"}
-  );
+  string path;
+  stg_taps_file taps;
+  if (!$value$plusargs("taps=%s", path))
+    path = {cases_dir(), (VARIANT == VARIANT_LR) ? "/taps_lr.txt" : "/taps_sr.txt"};
+  taps = new(path);
   return taps;
 endfunction
 

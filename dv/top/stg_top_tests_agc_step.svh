@@ -334,6 +334,261 @@ function automatic string vga_path_text(int path[$], longint edges[$], longint f
   return text;
 endfunction
 
+// REPEATED LEVEL STEPS IN TRACK
+
+localparam int STEPS_COUNT = 4;
+localparam real STEPS_DB[STEPS_COUNT] = '{2.0, -2.0, 2.0, -2.0};
+localparam int STEPS_GAP = 7000;
+localparam int STEPS_MIN_TAIL = 6000;
+localparam int STEPS_SJ_CYCLES = 625;  // 531 kHz
+localparam int STEPS_ALIGN_LIMIT = 64;  // cycles from BRINGUP_DONE to the sink's alignment
+localparam int STEPS_END_CYCLES = 256;  // closing span of a level, read at the sink's delay
+localparam int STEPS_GEAR_CUT_16 = 3;  // kp and ki below the presets at 16 lanes
+
+// One level of the line, from its step (or from BRINGUP_DONE) to the next step or the end
+typedef struct {
+  real        db;
+  longint     start;
+  longint     cycles;
+  longint     falls;
+  longint     out_of_track;
+  longint     in_fail;
+  longint     slips;
+  longint     bursts;
+  longint     worst;
+  longint     end_errors;
+  longint     end_symbols;
+  longint     delay;
+  longint     sink_slips;
+  int         vga_before;
+  int         vga_after;
+  int         changes;
+  longint     settled;
+  string      path;
+  seq_state_e state;
+  bit         lock;
+} level_span_t;
+
+// The reset CTRL with the AGC, adaptation, timers and lock window of the run
+function automatic ctrl_grp_t steps_ctrl();
+  ctrl_grp_t ctrl = ctrl_default(VARIANT);
+  int window;
+  ctrl.agc_en = 1'b1;
+  ctrl.agc_window = 4'd6;
+  ctrl.agc_target = 8'((VARIANT == VARIANT_LR) ? 25 : 32);
+  ctrl.agc_deadband = 8'd2;
+  ctrl.adapt_freeze = 1'b0;
+  ctrl.t_agc = 16'd1024;
+  ctrl.t_acq = 16'd8192;
+  ctrl.t_ffe = 16'((LANES == 16) ? 4096 : 2048);
+  ctrl.t_track = 16'd1024;
+  if (!$value$plusargs("lock_window=%d", window)) window = (LANES == 16) ? 7 : 10;
+  ctrl.lock_window = 4'(window);
+
+  // The block sums of 16 lanes are a tenth of those of 160, so both gears step three lower
+  if (LANES == 16) begin
+    ctrl.gear_acq.kp -= 5'(STEPS_GEAR_CUT_16);
+    ctrl.gear_acq.ki -= 5'(STEPS_GEAR_CUT_16);
+    ctrl.gear_trk.kp -= 5'(STEPS_GEAR_CUT_16);
+    ctrl.gear_trk.ki -= 5'(STEPS_GEAR_CUT_16);
+  end
+  return ctrl;
+endfunction
+
+// Fresh resets, the preset taps in bank 0 and every CTRL word, committed together in IDLE
+task automatic steps_prepare(stg_taps_file taps, ctrl_grp_t ctrl);
+  /*verilator no_inline_task*/
+  stg_reg_words_pkg::ctrl_words_t words = stg_reg_words_pkg::ctrl_to_words(ctrl);
+  source = SOURCE_IDLE;
+  if (sink != null) sink.armed = 1'b0;
+  model_on = 1'b0;
+  dsp_reset_hold = 1'b1;
+  wait_cycles(2);
+  power_on();
+  write_coef(0, taps.coefficients, taps.feedback, taps.levels);
+  write_shape(0, taps.taps, taps.main);
+  if (VARIANT == VARIANT_LR) bank_write(0, BANK_MLSE, 32'h0);
+  foreach (words[word]) ctrl_write(word, words[word]);
+  cfg_precode = 1'b0;
+  cfg_mlse = 1'b0;
+  commit_ok(groups(1, 1, VARIANT == VARIANT_LR, 0, 1), 0);
+  $display("CTRL: AGC target %0d window %0d dead band %0d, t_agc %0d t_acq %0d t_ffe %0d t_track %0d, lock_window %0d, gears kp %0d ki %0d and kp %0d ki %0d",
+           ctrl.agc_target, ctrl.agc_window, ctrl.agc_deadband, ctrl.t_agc, ctrl.t_acq, ctrl.t_ffe,
+           ctrl.t_track, ctrl.lock_window, ctrl.gear_acq.kp, ctrl.gear_acq.ki, ctrl.gear_trk.kp,
+           ctrl.gear_trk.ki);
+endtask
+
+// Runs one level for the given cycles and fills in its figures
+task automatic steps_span(longint cycles, inout level_span_t span);
+  /*verilator no_inline_task*/
+  longint             falls = model.lock_falls;
+  longint             slips = model.slips_late + model.slips_early;
+  longint             bursts = step_bursts;
+  longint             sink_slips = sink.slips;
+  longint             last = cycle + cycles;
+  longint             end_errors = -1;
+  longint             end_symbols = -1;
+  logic   [VGA_W-1:0] code = vga_code;
+  int                 path[$];
+  longint             path_edges[$];
+  span.start = cycle;
+  span.cycles = cycles;
+  span.out_of_track = 0;
+  span.in_fail = 0;
+  span.vga_before = int'(vga_code);
+  step_worst_block = 0;
+  path.push_back(span.vga_before);
+  path_edges.push_back(cycle);
+  while (cycle < last) begin
+    wait_cycles(1);
+    if (model.seq.state != SEQ_TRACK) span.out_of_track++;
+    if (model.seq.state == SEQ_FAIL) span.in_fail++;
+    if (vga_code !== code) begin
+      code = vga_code;
+      path.push_back(int'(code));
+      path_edges.push_back(cycle);
+    end
+    if (last - cycle == STEPS_END_CYCLES) begin
+      end_errors  = sink.symbol_errors;
+      end_symbols = sink.symbols;
+    end
+  end
+  span.vga_after = int'(vga_code);
+  span.settled = 0;
+  foreach (path[i])
+    if (path[i] - span.vga_after > 1 || span.vga_after - path[i] > 1)
+      span.settled = (i + 1 < path.size()) ? path_edges[i+1] - span.start : -1;
+  span.changes = path.size() - 1;
+  span.path = vga_path_text(path, path_edges, span.start);
+  span.falls = model.lock_falls - falls;
+  span.slips = model.slips_late + model.slips_early - slips;
+  span.bursts = step_bursts - bursts;
+  span.worst = step_worst_block;
+  span.end_errors = (end_errors < 0) ? -1 : sink.symbol_errors - end_errors;
+  span.end_symbols = (end_symbols < 0) ? -1 : sink.symbols - end_symbols;
+  span.delay = sink.delay;
+  span.sink_slips = sink.slips - sink_slips;
+  span.state = model.seq.state;
+  span.lock = model.exp_lock;
+endtask
+
+function automatic void steps_report(int index, level_span_t span);
+  string name = (index == 0) ? "TRACK before the steps" : $sformatf(
+      "level step %0d of %0.1f dB", index, span.db);
+  $display("%s at edge %0d, %0d cycles: %0d lock falls, %0d cycles out of TRACK, %0d in FAIL, %0d slips in the model, %0d blocks above %0d wrong (worst %0d), sink delay %0d with %0d slips, %0d wrong in the last %0d cycles, %s with lock %0d at the end",
+           name, span.start, span.cycles, span.falls, span.out_of_track, span.in_fail, span.slips,
+           span.bursts, STEP_BURST_ERRORS, span.worst, span.delay, span.sink_slips,
+           span.end_errors, STEPS_END_CYCLES, span.state.name(), span.lock);
+  $display("%s: vga_code %0d to %0d, settled %0d cycles after the start, %0d changes:%s", name,
+           span.vga_before, span.vga_after, span.settled, span.changes, span.path);
+endfunction
+
+// Bring-up by the sequencer from the preset on the line of +pulse and +taps, at +ppm with the
+// jitter of +sj_ui (one period in +sj_cycles cycles) and the noise of +noise_rms from the signal
+// on. The line level then steps by +2, -2, +2 and -2 dB, the first step +step_gap cycles after
+// BRINGUP_DONE and each later one +step_gap cycles after the previous, with +step_tail cycles
+// after the last. The sink, armed at BRINGUP_DONE, must compare every block to the end at one
+// delay with no slip, the link must end in TRACK with lock and without BRINGUP_FAIL, and the
+// model must agree on every cycle. The figures of each level are reported, not judged.
+task automatic test_agc_steps();
+  /*verilator no_inline_task*/
+  stg_taps_file        taps = load_taps();
+  ctrl_grp_t           ctrl = steps_ctrl();
+  real                 noise = track_noise_rms();
+  real                 ppm = channel_ppm();
+  real                 jitter = channel_sj();
+  string               step;
+  int                  gap;
+  int                  tail;
+  int                  sj_cycles;
+  longint              counted;
+  longint              figure;
+  longint              aligned_edge;
+  longint              aligned_symbols;
+  longint              delay;
+  level_span_t         spans[STEPS_COUNT+1];
+  logic         [31:0] status;
+  logic         [31:0] cdr;
+  logic         [31:0] agc;
+  logic         [31:0] set_word;
+  logic         [31:0] bringup;
+  if (!$value$plusargs("step_gap=%d", gap)) gap = STEPS_GAP;
+  if (!$value$plusargs("step_tail=%d", tail)) tail = gap;
+  if (tail < STEPS_MIN_TAIL) tail = STEPS_MIN_TAIL;
+  if (!$value$plusargs("sj_cycles=%d", sj_cycles)) sj_cycles = STEPS_SJ_CYCLES;
+  sj_per_symbol = 1.0 / real'(sj_cycles * LANES);
+  step = $sformatf("%s, %0.0f ppm, SJ %0.2f UI in %0d cycles, noise %0.2f", channel_name(), ppm,
+                   jitter, sj_cycles, noise);
+  watchdog_limit = 2 * (BRINGUP_LIMIT + SIGNAL_SLACK) + STEPS_COUNT * longint'(gap) + tail + 20000;
+  seq_trace_windows();
+
+  // Bring-up with the noise on from the signal
+  steps_prepare(taps, ctrl);
+  seq_watch();
+  seq_arm(EV_BRINGUP_DONE);
+  seq_start();
+  wait_cycles(SIGNAL_DELAY);
+  seq_apply_signal(taps, ppm, jitter, 1.0);
+  channel.noise_rms = noise;
+  $display("%s: signal on at edge %0d, PI latency %0d cycles, step gap %0d, tail %0d", step,
+           cycle, pi_latency(), gap, tail);
+  seq_wait_done(step, BRINGUP_LIMIT + SIGNAL_SLACK, counted);
+  if (counted < 0) return;
+
+  // A fresh sink from BRINGUP_DONE, whose counts run on to the end
+  sink = new(tx);
+  sink.report_errors = 1'b0;
+  sink.max_search_blocks = 4000;
+  while (!sink.aligned && cycle - seq_irq_cycle < STEPS_ALIGN_LIMIT) wait_cycles(1);
+  expect_that(sink.aligned, $sformatf(
+              "sink aligned within %0d cycles of BRINGUP_DONE", STEPS_ALIGN_LIMIT));
+  if (!sink.aligned) return;
+  aligned_edge = cycle;
+  aligned_symbols = sink.symbols;
+  delay = sink.delay;
+  step_burst_last = sink.symbol_errors;
+  step_bursts = 0;
+  step_burst_on = 1'b1;
+  $display("sink aligned at delay %0d on edge %0d, %0d cycles after BRINGUP_DONE", delay,
+           aligned_edge, aligned_edge - seq_irq_cycle);
+  seq_check_done(step, counted, figure);
+
+  // Steps, each a gap after the previous one and the first a gap after BRINGUP_DONE
+  spans[0].db = 0.0;
+  steps_span(seq_irq_cycle + longint'(gap) - cycle, spans[0]);
+  steps_report(0, spans[0]);
+  for (int index = 1; index <= STEPS_COUNT; index++) begin
+    spans[index].db = STEPS_DB[index-1];
+    channel.amplitude *= 10.0 ** (STEPS_DB[index-1] / 20.0);
+    steps_span((index == STEPS_COUNT) ? tail : gap, spans[index]);
+    steps_report(index, spans[index]);
+  end
+  step_burst_on = 1'b0;
+  irq_status(status);
+  seq_snapshot("end of the run", cdr, agc, set_word, bringup);
+
+  // Data rule from BRINGUP_DONE
+  $display("data: %0d symbols compared in %0d cycles from the alignment, %0d symbol slips, delay %0d to %0d, %0d errors",
+           sink.symbols - aligned_symbols, cycle - aligned_edge, sink.slips, delay, sink.delay,
+           sink.symbol_errors);
+  expect_that(sink.aligned && sink.slips == 0 && sink.delay == delay &&
+              4 * spans[STEPS_COUNT].end_errors < spans[STEPS_COUNT].end_symbols, $sformatf(
+              "output at one delay: %0d symbol slips, delay %0d to %0d, %0d wrong of %0d in the last %0d cycles",
+              sink.slips, delay, sink.delay, spans[STEPS_COUNT].end_errors,
+              spans[STEPS_COUNT].end_symbols, STEPS_END_CYCLES));
+  expect_that(sink.symbols - aligned_symbols >= (cycle - aligned_edge - 4) * LANES, $sformatf(
+              "every block compared from BRINGUP_DONE to the end: %0d symbols in %0d cycles",
+              sink.symbols - aligned_symbols, cycle - aligned_edge));
+
+  // Link state at the end
+  $display("end: snapshot state %0d, lock %0d, tracking gear %0d, model in %s, IRQ_STATUS 0x%02h",
+           set_word[23:20], cdr[8], cdr[9], model.seq.state.name(), status);
+  expect_that(set_word[23:20] == SEQ_TRACK && cdr[8] && model.seq.state == SEQ_TRACK, $sformatf(
+              "TRACK with lock at the end: snapshot state %0d, lock %0d", set_word[23:20], cdr[8]));
+  expect_that(!status[EV_BRINGUP_FAIL], "BRINGUP_FAIL never raised");
+  expect_that(model_mismatches == 0, "reference model agrees on every cycle");
+endtask
+
 // DISPATCH
 
 task automatic run_agc_step_test(string name, output bit found);
@@ -341,6 +596,7 @@ task automatic run_agc_step_test(string name, output bit found);
   found = 1'b1;
   case (name)
     "agc_step": test_agc_step();
+    "agc_steps": test_agc_steps();
     default: found = 1'b0;
   endcase
 endtask
