@@ -162,6 +162,13 @@ Targets
        ``cdr_sr160_level_step`` (+2 and -2 dB with the AGC, no slip counted, lock on every
        cycle, no sink slip)
      - ``a_slip_classified`` (``stg_cdr_chk``, the checker's own run classifier)
+   * - repeated line level steps in TRACK (+2, -2, +2 and -2 dB): after lock the output
+       equals the transmitted symbols at one constant delay, and no step leaves the link in
+       REACQUIRE or FAIL
+     - one delay, no slip; TRACK with lock at the end
+     - ``sr160_agc_steps_gap7000_seed*``, ``lr160_agc_steps_gap3000_seed*``,
+       ``lr16_agc_steps_gap6000_seed*``, ``lr16_agc_steps_gap12000_seed*``
+     - 
 
 The level step tests bring the link up by the sequencer from the nominal preset at +200 ppm
 with 0.1 UI of sinusoidal jitter, with the configuration of the bring-up tests (AGC on with the
@@ -192,6 +199,21 @@ follows.
   the steady-state window, which must hold at least 500. With about 1,000 errors a window, the
   ratio of two equal windows has a standard deviation of about 4.5 percent, or 6.3 percent when
   the errors come in pairs, so the limit lies about four deviations above one.
+
+The repeated steps (``agc_steps``) run on a raised-cosine line without ISI at the symbol
+points, 1 + 0.5D in LR (``pulse_*_rc.txt`` and ``taps_*_rc.txt`` from
+``dv/scripts/gen_rc_line.py``). With the main tap preset to 128 at the reset cursor, the FFE
+output levels are the reset levels of the variant. The noise is on from the signal, the jitter
+is 0.05 UI with a period of 625 cycles, and the phase interpolator applies a code two cycles
+after it leaves ``pi_code`` (``+pi_latency=2``). CTRL keeps its reset values except for the AGC
+(on, target 25 in LR and 32 in SR), adaptation (on), ``t_agc`` 1,024, ``t_ffe`` 2,048 (4,096 at
+16 lanes) and ``lock_window`` 7 at 16 lanes. At 16 lanes both gear presets also have ``kp`` and
+``ki`` three lower. The first step comes ``+step_gap`` cycles after BRINGUP_DONE and each later
+one the same gap after the one before. The sink is armed at BRINGUP_DONE and must compare every
+block to the end at one delay, the link must end in TRACK with lock, BRINGUP_FAIL must never be
+raised and the model must agree. Lock falls, cycles out of TRACK, the model's slips, the
+``vga_code`` path and the blocks above ``LANES / 8`` wrong symbols are reported for each level
+and are not judged.
 
 Invariants
 ----------
