@@ -367,6 +367,12 @@ typedef struct {
   string      path;
   seq_state_e state;
   bit         lock;
+  longint     left_track;    // first cycle out of TRACK from the start, or -1
+  longint     entered_track; // last entry into TRACK from the start, or -1
+  int         feedback_first;
+  int         feedback_last;
+  int         feedback_low;
+  int         feedback_high;
 } level_span_t;
 
 // The reset CTRL with the AGC, adaptation, timers and lock window of the run
@@ -384,6 +390,7 @@ function automatic ctrl_grp_t steps_ctrl();
   ctrl.t_track = 16'd1024;
   if (!$value$plusargs("lock_window=%d", window)) window = (LANES == 16) ? 7 : 10;
   ctrl.lock_window = 4'(window);
+  ctrl.hold_fb = $test$plusargs("hold_fb");
 
   // The block sums of 16 lanes are a tenth of those of 160, so both gears step three lower
   if (LANES == 16) begin
@@ -418,41 +425,78 @@ task automatic steps_prepare(stg_taps_file taps, ctrl_grp_t ctrl);
            ctrl.gear_trk.ki);
 endtask
 
-// Runs one level for the given cycles and fills in its figures
-task automatic steps_span(longint cycles, inout level_span_t span);
+function automatic int steps_feedback();
+  return int'($signed(model.sets[model.work_tag].coef.feedback));
+endfunction
+
+// Runs one level and fills in its figures. With after_entry < 0 the level lasts the given cycles.
+// Otherwise it lasts them only if the link stays in TRACK, and else ends after_entry cycles after
+// the link is back in TRACK, by the model's sequencer state, or at twice the cycles if that comes
+// first.
+task automatic steps_span(longint cycles, int after_entry, inout level_span_t span);
   /*verilator no_inline_task*/
   longint             falls = model.lock_falls;
   longint             slips = model.slips_late + model.slips_early;
   longint             bursts = step_bursts;
   longint             sink_slips = sink.slips;
   longint             last = cycle + cycles;
-  longint             end_errors = -1;
-  longint             end_symbols = -1;
+  longint             ring_errors[STEPS_END_CYCLES];
+  longint             ring_symbols[STEPS_END_CYCLES];
+  longint             elapsed = 0;
   logic   [VGA_W-1:0] code = vga_code;
   int                 path[$];
   longint             path_edges[$];
+  bit                 in_track = model.seq.state == SEQ_TRACK;
+  bit                 done = cycle >= last;
   span.start = cycle;
-  span.cycles = cycles;
   span.out_of_track = 0;
   span.in_fail = 0;
+  span.left_track = in_track ? -1 : 0;
+  span.entered_track = -1;
+  span.end_errors = -1;
+  span.end_symbols = -1;
   span.vga_before = int'(vga_code);
+  span.feedback_first = steps_feedback();
+  span.feedback_low = span.feedback_first;
+  span.feedback_high = span.feedback_first;
   step_worst_block = 0;
   path.push_back(span.vga_before);
   path_edges.push_back(cycle);
-  while (cycle < last) begin
+  while (!done) begin
+    int feedback;
+    int slot;
     wait_cycles(1);
+    elapsed++;
     if (model.seq.state != SEQ_TRACK) span.out_of_track++;
     if (model.seq.state == SEQ_FAIL) span.in_fail++;
+    if (in_track && model.seq.state != SEQ_TRACK && span.left_track < 0) span.left_track = elapsed;
+    if (!in_track && model.seq.state == SEQ_TRACK) span.entered_track = elapsed;
+    in_track = model.seq.state == SEQ_TRACK;
     if (vga_code !== code) begin
       code = vga_code;
       path.push_back(int'(code));
       path_edges.push_back(cycle);
     end
-    if (last - cycle == STEPS_END_CYCLES) begin
-      end_errors  = sink.symbol_errors;
-      end_symbols = sink.symbols;
+    feedback = steps_feedback();
+    if (feedback < span.feedback_low) span.feedback_low = feedback;
+    if (feedback > span.feedback_high) span.feedback_high = feedback;
+
+    // Wrong symbols of the closing span, from a ring of the sink's counts
+    slot = int'(elapsed % STEPS_END_CYCLES);
+    if (elapsed > STEPS_END_CYCLES) begin
+      span.end_errors  = sink.symbol_errors - ring_errors[slot];
+      span.end_symbols = sink.symbols - ring_symbols[slot];
     end
+    ring_errors[slot]  = sink.symbol_errors;
+    ring_symbols[slot] = sink.symbols;
+
+    if (after_entry < 0 || span.left_track < 0) done = cycle >= last;
+    else
+      done = (in_track && span.entered_track >= 0 && elapsed - span.entered_track >= after_entry) ||
+          elapsed >= 2 * cycles;
   end
+  span.cycles = elapsed;
+  span.feedback_last = steps_feedback();
   span.vga_after = int'(vga_code);
   span.settled = 0;
   foreach (path[i])
@@ -464,8 +508,6 @@ task automatic steps_span(longint cycles, inout level_span_t span);
   span.slips = model.slips_late + model.slips_early - slips;
   span.bursts = step_bursts - bursts;
   span.worst = step_worst_block;
-  span.end_errors = (end_errors < 0) ? -1 : sink.symbol_errors - end_errors;
-  span.end_symbols = (end_symbols < 0) ? -1 : sink.symbols - end_symbols;
   span.delay = sink.delay;
   span.sink_slips = sink.slips - sink_slips;
   span.state = model.seq.state;
@@ -481,6 +523,9 @@ function automatic void steps_report(int index, level_span_t span);
            span.end_errors, STEPS_END_CYCLES, span.state.name(), span.lock);
   $display("%s: vga_code %0d to %0d, settled %0d cycles after the start, %0d changes:%s", name,
            span.vga_before, span.vga_after, span.settled, span.changes, span.path);
+  $display("%s: feedback tap %0d to %0d, %0d to %0d in between, out of TRACK first at %0d, back in TRACK last at %0d",
+           name, span.feedback_first, span.feedback_last, span.feedback_low, span.feedback_high,
+           span.left_track, span.entered_track);
 endfunction
 
 // Bring-up by the sequencer from the preset on the line of +pulse and +taps, at +ppm with the
@@ -489,7 +534,10 @@ endfunction
 // BRINGUP_DONE and each later one +step_gap cycles after the previous, with +step_tail cycles
 // after the last. The sink, armed at BRINGUP_DONE, must compare every block to the end at one
 // delay with no slip, the link must end in TRACK with lock and without BRINGUP_FAIL, and the
-// model must agree on every cycle. The figures of each level are reported, not judged.
+// model must agree on every cycle. The figures of each level are reported, not judged. +feedback
+// presets the feedback tap in place of the taps file's, and +hold_fb holds it. With
+// +step_after_entry a step that takes the link out of TRACK is followed by the next one that many
+// cycles after the link is back in TRACK (see steps_span).
 task automatic test_agc_steps();
   /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
@@ -501,6 +549,8 @@ task automatic test_agc_steps();
   int                  gap;
   int                  tail;
   int                  sj_cycles;
+  int                  feedback;
+  int                  after_entry;
   longint              counted;
   longint              figure;
   longint              aligned_edge;
@@ -515,11 +565,14 @@ task automatic test_agc_steps();
   if (!$value$plusargs("step_gap=%d", gap)) gap = STEPS_GAP;
   if (!$value$plusargs("step_tail=%d", tail)) tail = gap;
   if (tail < STEPS_MIN_TAIL) tail = STEPS_MIN_TAIL;
+  if ($value$plusargs("feedback=%d", feedback)) taps.feedback = feedback;
+  if (!$value$plusargs("step_after_entry=%d", after_entry)) after_entry = -1;
   if (!$value$plusargs("sj_cycles=%d", sj_cycles)) sj_cycles = STEPS_SJ_CYCLES;
   sj_per_symbol = 1.0 / real'(sj_cycles * LANES);
   step = $sformatf("%s, %0.0f ppm, SJ %0.2f UI in %0d cycles, noise %0.2f", channel_name(), ppm,
                    jitter, sj_cycles, noise);
-  watchdog_limit = 2 * (BRINGUP_LIMIT + SIGNAL_SLACK) + STEPS_COUNT * longint'(gap) + tail + 20000;
+  watchdog_limit = 2 * (BRINGUP_LIMIT + SIGNAL_SLACK) + 2 * STEPS_COUNT * longint'(gap) + tail +
+      20000;
   seq_trace_windows();
 
   // Bring-up with the noise on from the signal
@@ -530,8 +583,8 @@ task automatic test_agc_steps();
   wait_cycles(SIGNAL_DELAY);
   seq_apply_signal(taps, ppm, jitter, 1.0);
   channel.noise_rms = noise;
-  $display("%s: signal on at edge %0d, PI latency %0d cycles, step gap %0d, tail %0d", step,
-           cycle, pi_latency(), gap, tail);
+  $display("%s: signal on at edge %0d, PI latency %0d cycles, step gap %0d, tail %0d, feedback tap %0d held %0d, next step %0d cycles after a return to TRACK",
+           step, cycle, pi_latency(), gap, tail, taps.feedback, ctrl.hold_fb, after_entry);
   seq_wait_done(step, BRINGUP_LIMIT + SIGNAL_SLACK, counted);
   if (counted < 0) return;
 
@@ -553,14 +606,16 @@ task automatic test_agc_steps();
            aligned_edge, aligned_edge - seq_irq_cycle);
   seq_check_done(step, counted, figure);
 
-  // Steps, each a gap after the previous one and the first a gap after BRINGUP_DONE
+  // Steps, each a gap (or +step_after_entry) after the previous one and the first a gap after
+  // BRINGUP_DONE
   spans[0].db = 0.0;
-  steps_span(seq_irq_cycle + longint'(gap) - cycle, spans[0]);
+  steps_span(seq_irq_cycle + longint'(gap) - cycle, -1, spans[0]);
   steps_report(0, spans[0]);
   for (int index = 1; index <= STEPS_COUNT; index++) begin
     spans[index].db = STEPS_DB[index-1];
     channel.amplitude *= 10.0 ** (STEPS_DB[index-1] / 20.0);
-    steps_span((index == STEPS_COUNT) ? tail : gap, spans[index]);
+    if (index == STEPS_COUNT) steps_span(tail, -1, spans[index]);
+    else steps_span(gap, after_entry, spans[index]);
     steps_report(index, spans[index]);
   end
   step_burst_on = 1'b0;
