@@ -13,7 +13,7 @@ module stg_trim
            stg_set_if.stage                              sets,
     input  logic                                         agc_run,        // gain steps allowed
     input  logic                                         agc_fast,       // 1 in the AGC state
-    input  logic                                         agc_track,      // 1 in TRACK
+    input  logic                                         agc_track,      // 1 in TRACK and REACQUIRE
     input  logic                                         eye_valid,      // detector stage-3 input
     input  logic            [EYE_COUNT_W-1:0]            eye_closed,
            stg_blk_if.src                                out_blk,

@@ -16,7 +16,7 @@ module stg_trim_agc
     input logic mag_tag,
     input logic agc_run,  // from the sequencer
     input logic agc_fast,  // from the sequencer, 1 in its AGC state
-    input logic agc_track,  // from the sequencer, 1 in TRACK
+    input logic agc_track,  // from the sequencer, 1 in TRACK and REACQUIRE
     input logic eye_valid,  // detector stage-3 input
     input logic [EYE_COUNT_W-1:0] eye_closed,
     output logic [VGA_W-1:0] vga_code,
