@@ -765,12 +765,14 @@ module stg_cdr_tb;
                 HOLD_CYCLES));
 
     // Escape held at a false zero while vga_code keeps moving
+    @(negedge clk_dsp);
     cdr_service = 1'b0;
     start_loop(false_zero, 0.0, taps_set(1'b0));
     @(negedge clk_dsp);
     cdr_service = 1'b1;
     held_windows = 0;
     for (int i = 0; i < 12; i++) begin
+      @(negedge clk_dsp);
       cdr_vga_code = (i % 2 == 0) ? 6'd33 : 6'd32;
       wait_cycles(HOLD_CYCLES / 2);
     end
@@ -783,6 +785,7 @@ module stg_cdr_tb;
              ramp_cycles);
     expect_that(ramp_cycles > 0, "service: the ramp starts once the hold has run out");
     expect_that(lock_time >= 0, "service: lock from the false zero after the hold");
+    @(negedge clk_dsp);
     cdr_service = 1'b0;
     cdr_scale = 1'b0;
   endtask
