@@ -167,7 +167,10 @@ Targets
        REACQUIRE or FAIL
      - one delay, no slip; TRACK with lock at the end
      - ``sr160_agc_steps_gap7000_seed*``, ``lr160_agc_steps_gap3000_seed*``,
-       ``lr16_agc_steps_gap6000_seed*``, ``lr16_agc_steps_gap12000_seed*``
+       ``lr16_agc_steps_gap6000_seed*``, ``lr16_agc_steps_gap12000_seed*``; with the feedback
+       tap held at 23 ``sr160_agc_steps_gap7000_fb23_hold_seed1``; with steps timed from the
+       return to TRACK ``lr160_agc_steps_gap3000_entry10_seed1``,
+       ``lr160_agc_steps_gap3000_entry50_seed*`` and ``lr160_agc_steps_gap3000_entry150_seed*``
      - 
 
 The level step tests bring the link up by the sequencer from the nominal preset at +200 ppm
@@ -214,6 +217,24 @@ block to the end at one delay, the link must end in TRACK with lock, BRINGUP_FAI
 raised and the model must agree. Lock falls, cycles out of TRACK, the model's slips, the
 ``vga_code`` path and the blocks above ``LANES / 8`` wrong symbols are reported for each level
 and are not judged.
+
+Two options of ``agc_steps`` set up conditions that the raised-cosine line does not reach by
+itself:
+
+* ``+feedback=N`` presets the feedback tap to N in place of the value in the taps file, and
+  ``+hold_fb`` sets ``hold_fb`` so the adaptation leaves it at N. On this line the SR DFE tap
+  adapts to a few codes from 0, and the option gives the SR detector's first sum the feedback
+  term of a larger tap (23 in the test list) while the level is off its reference.
+* ``+step_after_entry=D`` times a step from the return to TRACK. After a step that takes the link
+  out of TRACK, the next one comes D cycles after the model's sequencer re-enters TRACK, or two
+  gaps after the step if the link is not back by then. The model's state is used because it is
+  available on every cycle and the snapshots check it against the RTL. A step that leaves the
+  link in TRACK is followed at the gap. With a short D the step can arrive before TRACK's GEAR
+  commit of the tracking gear has flipped, while the acquisition gear and its frequency aid are
+  still in use.
+
+Each level also reports the feedback tap (first, last and range) and the cycles at which the link
+first left TRACK and last re-entered it.
 
 Invariants
 ----------
