@@ -168,7 +168,10 @@ Targets
      - one delay, no slip; TRACK with lock at the end
      - ``sr160_agc_steps_gap7000_seed*``, ``lr160_agc_steps_gap3000_seed*``,
        ``lr16_agc_steps_gap6000_seed*``, ``lr16_agc_steps_gap12000_seed*``; with the feedback
-       tap held at 23 ``sr160_agc_steps_gap7000_fb23_hold_seed1``; with steps timed from the
+       tap held at 23 ``sr160_agc_steps_gap7000_fb23_hold_seed1`` and at 40
+       ``sr160_agc_steps_gap7000_fb40_hold_seed1``, at 16 lanes held at 0
+       ``sr16_agc_steps_gap7000_fb0_hold_seed*`` and at 40
+       ``sr16_agc_steps_gap7000_fb40_hold_seed1``; with steps timed from the
        return to TRACK ``lr160_agc_steps_gap3000_entry10_seed1``,
        ``lr160_agc_steps_gap3000_entry50_seed*`` and ``lr160_agc_steps_gap3000_entry150_seed*``
      - 
@@ -224,7 +227,20 @@ itself:
 * ``+feedback=N`` presets the feedback tap to N in place of the value in the taps file, and
   ``+hold_fb`` sets ``hold_fb`` so the adaptation leaves it at N. On this line the SR DFE tap
   adapts to a few codes from 0, and the option gives the SR detector's first sum the feedback
-  term of a larger tap (23 in the test list) while the level is off its reference.
+  term of a larger tap (23 and 40 in the test list) while the level is off its reference.
+  On this line a held tap also moves the outer references by ``96 * h / 128`` from the
+  levels, past half the level spacing (32) at 43, so from 41 on the bring-up fails on some
+  seeds and from 45 on every one: at 160 lanes 41 and 42 fail on 3 and 4 of 8 seeds, 45, 50
+  and 60 on all 8, each without BRINGUP_DONE, while the output keeps its delay on every run
+  that comes up (23 on 16 seeds, 40 on 8, 41 on 5 and 42 on 4). At 16 lanes, with the line,
+  noise and gap of the 160-lane runs, the output slips whatever the tap: held at 0 and at 23
+  on every seed (4 and 8), without the option on 4 of 4, at 40 on 5 of 8 (seeds 2, 5, 6, 7
+  and 8). Held at 0 or 23 the link leaves TRACK 235 or 236 cycles after the first -2 dB step
+  and 187 or 188 after the second, stays in REACQUIRE with ``vga_code`` unchanged to the next
+  step, and the sink counts 11 to 13 symbol slips each time (delay 184 to 158, 159 or 160 over
+  the run), as in the 16-lane LR runs without the option. At 40 the level that ends in
+  REACQUIRE is that of one -2 dB step, or with seed 8 of the second +2 dB step. Held at 60 it
+  does not come up.
 * ``+step_after_entry=D`` times a step from the return to TRACK. After a step that takes the link
   out of TRACK, the next one comes D cycles after the model's sequencer re-enters TRACK, or two
   gaps after the step if the link is not back by then. The model's state is used because it is
