@@ -20,7 +20,7 @@ module stg_cdr
     output logic slip_early,
     output logic eye_valid,  // stage-3 input, for the AGC gate
     output logic [EYE_COUNT_W-1:0] eye_closed,
-    output logic adapt_hold  // the adaptation engine holds
+    output logic level_hold  // level hold count above 0
 );
 
   logic [ERR_W-1:0] eye_thr;
@@ -112,7 +112,7 @@ module stg_cdr
       .escape(escape),
       .escape_tag(escape_tag),
       .lock(lock),
-      .adapt_hold(adapt_hold)
+      .level_hold(level_hold)
   );
 
   // LOOP FILTER

@@ -17,7 +17,7 @@ module stg_cdr_lock
     output logic escape,
     output logic escape_tag,
     output logic lock,
-    output logic adapt_hold
+    output logic level_hold
 );
 
   localparam int unsigned WINDOW_LOG_W = 4;
@@ -80,7 +80,6 @@ module stg_cdr_lock
   logic lock_last;
   logic level_change;
   logic [HOLD_W-1:0] hold_count;
-  logic level_hold;
   logic service_hold;
   logic escape_window;  // the judged window asks for a ramp
 
@@ -203,7 +202,6 @@ module stg_cdr_lock
   end
 
   assign level_hold = hold_count != '0;
-  assign adapt_hold = service && level_hold;
 
   // FALSE-LOCK ESCAPE
   // In service, lock before the judgement or a running level hold keeps the ramp off

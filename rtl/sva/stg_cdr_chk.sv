@@ -45,7 +45,7 @@ module stg_cdr_chk
     input logic lock,
     input logic [HOLD_W-1:0] hold_count,
     input logic escape_window,
-    input logic adapt_hold
+    input logic level_hold
 );
 
   localparam int unsigned SUM_DELAY = LAT_PD - 1;  // in_dec to the stage 3 input
@@ -490,9 +490,9 @@ module stg_cdr_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
     !hold_load && (hold_count == '0) |=> hold_count == '0);
 
-  a_adapt_hold :
+  a_level_hold :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    adapt_hold == (cdr_service && (hold_count != '0)));
+    level_hold == (hold_count != '0));
 
   a_escape_held :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -547,5 +547,5 @@ bind stg_cdr stg_cdr_chk #(
     .lock(lock),
     .hold_count(u_lock.hold_count),
     .escape_window(u_lock.escape_window),
-    .adapt_hold(adapt_hold)
+    .level_hold(level_hold)
 );

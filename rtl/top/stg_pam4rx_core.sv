@@ -95,7 +95,7 @@ module stg_pam4rx_core
   logic                                     eye_valid;
   logic        [EYE_COUNT_W-1:0]            eye_closed;
   logic                                     adapt_run;
-  logic                                     adapt_hold;
+  logic                                     level_hold;
   logic                                     adapt_engine_run;
   logic                                     cdr_hold;
   logic                                     cdr_scale;
@@ -271,12 +271,14 @@ module stg_pam4rx_core
       .slip_early (slip_early),
       .eye_valid  (eye_valid),
       .eye_closed (eye_closed),
-      .adapt_hold (adapt_hold)
+      .level_hold (level_hold)
   );
 
   // ADAPTATION
-  // The level hold stops the engine only, so adapt_run keeps the sequencer's state table
-  assign adapt_engine_run = adapt_run && !adapt_hold;
+  // The level hold stops the engine only, so adapt_run keeps the sequencer's state table. The
+  // service gate sits here rather than in the clock recovery, so that no path runs straight
+  // through that unit from its service input to an output.
+  assign adapt_engine_run = adapt_run && !(cdr_service && level_hold);
 
   stg_adapt #(
       .LANES  (LANES),

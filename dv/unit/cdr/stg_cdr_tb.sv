@@ -64,7 +64,7 @@ module stg_cdr_tb;
   logic slip_early;
   logic eye_valid;
   logic [EYE_COUNT_W-1:0] eye_closed;
-  logic adapt_hold;
+  logic level_hold;
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -140,7 +140,7 @@ module stg_cdr_tb;
       .slip_early (slip_early),
       .eye_valid  (eye_valid),
       .eye_closed (eye_closed),
-      .adapt_hold (adapt_hold)
+      .level_hold (level_hold)
   );
 
   // ENVIRONMENT
@@ -717,7 +717,7 @@ module stg_cdr_tb;
     if (rst_dsp_n) begin
       if (service_q && u_cdr.u_loop.aid_3 != '0) service_aid_cycles++;
       if (u_cdr.u_lock.escape_window && !u_cdr.escape && !u_cdr.u_freq.ramp_on) held_windows++;
-      adapt_hold_cycles += adapt_hold;
+      adapt_hold_cycles += cdr_service && level_hold;
     end
     service_q <= cdr_service;
   end
@@ -742,7 +742,7 @@ module stg_cdr_tb;
     @(negedge clk_dsp);
     cdr_service = 1'b1;
     wait_cycles(2000);
-    expect_that(lock && !adapt_hold, "service: lock held in service, no level hold");
+    expect_that(lock && !level_hold, "service: lock held in service, no level hold");
 
     // Slip in the acquisition gear
     late_before = slips_late_seen;
