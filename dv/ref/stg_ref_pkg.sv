@@ -583,10 +583,11 @@ package stg_ref_pkg;
     SIDE_EARLY = 2'd2
   } side_e;
 
-  // coef is the set the slicer read for the block, so h is the tap it used. Only LR has the
-  // second sum, and in SR the tap is a DFE tap that the detector ignores.
+  // coef is the set the slicer read for the block, so h is the tap it used. track is cdr_track
+  // on the cycle the block is at the loop filter input. SR leaves out the second sum while it
+  // is 0, and LR uses it always.
   function automatic int pd_sum(variant_e variant, int sym[], int err[], bit rail[],
-                                coef_grp_t coef);
+                                coef_grp_t coef, bit track);
     longint sum;
     longint g_sum;
     longint feedback;
@@ -598,7 +599,7 @@ package stg_ref_pkg;
       sum += longint'(err[k]) * symbol_value(sym[k-1]) - longint'(err[k-1]) * symbol_value(sym[k]);
       g_sum += longint'(err[k-1]) * symbol_value(sym[k-1]);
     end
-    if (variant != VARIANT_LR) return int'(sum);
+    if (variant != VARIANT_LR && !track) return int'(sum);
     return int'(sum - ((feedback * g_sum + (1 << (FB_FRAC - 1))) >>> FB_FRAC));
   endfunction
 
@@ -746,10 +747,11 @@ package stg_ref_pkg;
     return next;
   endfunction
 
-  // One loop filter update; ramp is r, late and early the unmasked slips of the block
+  // One loop filter update; ramp is r, late and early the unmasked slips of the block, track
+  // cdr_track on the cycle it was at the loop filter input
   function automatic loop_state_t loop_step(input loop_state_t state, input int pd_in,
                                             input longint ramp, input bit late, input bit early,
-                                            input set_t set);
+                                            input set_t set, input bit track);
     loop_state_t next;
     longint theta;
     longint integrator;
@@ -777,7 +779,7 @@ package stg_ref_pkg;
     proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)) + ramp, -limit, limit);
     integral = longint'(pd_in) <<< (INTEGRAL_ONE - int'(set.gear.ki));
     aid = 0;
-    if (set.gear.faid_en) begin
+    if (set.gear.faid_en && !track) begin
       if (late) aid = -(longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC));
       else if (early) aid = longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
     end
@@ -873,6 +875,23 @@ package stg_ref_pkg;
   function automatic bit escape_wanted(lock_window_t window, set_t set);
     return set.gear.faid_en && !set.ctrl.cdr_manual && set.ctrl.esc_step != 0 &&
         window.slips == 0 && window_closed(window, set.ctrl) > longint'(set.ctrl.lock_eye_thr);
+  endfunction
+
+  // Level hold of the escape, CDR_LEVEL_HOLD of the specification
+  localparam int unsigned LEVEL_HOLD_W = 10;
+  localparam int unsigned REF_LEVEL_HOLD = 512;
+
+  // The count on the next edge. changed is vga_code against its value one edge before, and fell
+  // the fall of lock on this edge.
+  function automatic logic [LEVEL_HOLD_W-1:0] level_hold_step(logic [LEVEL_HOLD_W-1:0] hold,
+                                                               bit changed, bit fell);
+    if (changed || fell) return LEVEL_HOLD_W'(REF_LEVEL_HOLD);
+    return (hold != 0) ? hold - 1 : hold;
+  endfunction
+
+  // Once tracking, a window judged in lock or inside the level hold starts no ramp
+  function automatic bit escape_held(bit track, bit locked, logic [LEVEL_HOLD_W-1:0] hold);
+    return track && (locked || hold != 0);
   endfunction
 
   typedef struct packed {
@@ -1087,7 +1106,8 @@ package stg_ref_pkg;
     bit out_valid;
     int out_bits[];
     bit out_rel[];
-    int pd_in;
+    int pd_sums[2];  // pd_sum with cdr_track 0 and 1, 0 for an invalid slicer block
+    int pd_in;  // the one selected at the loop filter input
 
     function new(int lanes);
       adc = new[lanes];
@@ -1147,6 +1167,9 @@ package stg_ref_pkg;
     bit judge_due;  // a window ended on the edge before
     lock_window_t judge_window;
     set_t judge_set;
+    logic [LEVEL_HOLD_W-1:0] level_hold;
+    logic [VGA_W-1:0] vga_cycle;  // vga_code in the cycle the step ends
+    logic [VGA_W-1:0] vga_last;  // and in the cycle before
 
     // The block at the loop filter input in the cycle before, as the loop filter takes it
     bit front_taken;
@@ -1154,6 +1177,7 @@ package stg_ref_pkg;
     int front_closed;
     bit front_late;  // slips after masking
     bit front_early;
+    bit front_track;
     longint front_ramp;
     set_t front_set;
     bit front_tag;
@@ -1195,6 +1219,7 @@ package stg_ref_pkg;
     // Sequencer and the inputs it drives, as seen on the cycle they are used
     stg_ref_seq seq;
     bit cdr_hold;
+    bit cdr_track;
     bit agc_run;
     bit agc_track;
     bit agc_fast;
@@ -1204,6 +1229,7 @@ package stg_ref_pkg;
     longint slips_early;
     longint slips_masked;
     longint ramps;
+    longint ramps_held;  // windows that wanted a ramp inside the level hold
     longint lock_rises;
     longint lock_falls;
     longint last_slip_index;
@@ -1217,6 +1243,7 @@ package stg_ref_pkg;
       idle = new(LANES);
       strict_epoch = 1'b1;
       cdr_hold = 1'b0;
+      cdr_track = 1'b0;
       agc_run = 1'b1;
       agc_track = 1'b0;
       agc_fast = 1'b0;
@@ -1248,11 +1275,15 @@ package stg_ref_pkg;
       run = '0;
       ramp = '0;
       judge_due = 1'b0;
+      level_hold = '0;
+      vga_cycle = agc.vga_code;
+      vga_last = agc.vga_code;
       front_taken = 1'b0;
       front_pd_in = 0;
       front_closed = 0;
       front_late = 1'b0;
       front_early = 1'b0;
+      front_track = 1'b0;
       front_ramp = 0;
       front_set = sets[0];
       front_tag = 1'b0;
@@ -1261,6 +1292,7 @@ package stg_ref_pkg;
       slips_early = 0;
       slips_masked = 0;
       ramps = 0;
+      ramps_held = 0;
       lock_rises = 0;
       lock_falls = 0;
       last_slip_index = -1;
@@ -1491,8 +1523,11 @@ package stg_ref_pkg;
       carry = previous.ffe_valid ? previous.slicer_sym[LANES-1] : 0;
       slicer_block(block.y, set_of(block).coef, carry, block.slicer_sym, block.slicer_err,
                    block.slicer_flag, block.slicer_rail);
-      block.pd_in = block.slicer_valid ? pd_sum(VARIANT, block.slicer_sym, block.slicer_err,
-                                                block.slicer_rail, set_of(block).coef) : 0;
+      for (int track = 0; track < 2; track++) begin
+        block.pd_sums[track] = block.slicer_valid ? pd_sum(
+            VARIANT, block.slicer_sym, block.slicer_err, block.slicer_rail, set_of(block).coef,
+            track == 1) : 0;
+      end
     endfunction
 
     function void stage_mlse(longint number);
@@ -1554,7 +1589,7 @@ package stg_ref_pkg;
       freq = int'(loop.freq);
       exp_pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
       loop = loop_step(loop, (front_ramp != 0) ? 0 : front_pd_in, front_ramp, front_late,
-                       front_early, front_set);
+                       front_early, front_set, front_track);
 
       // Judging cycle, with f after the edge before
       was_locked = lock.lock;
@@ -1569,12 +1604,19 @@ package stg_ref_pkg;
         report.lock = lock.lock;
         judged.push_back(report);
         if (judged.size() > JUDGED_HISTORY) void'(judged.pop_front());
-        start_ramp = !ramp.on && escape_wanted(judge_window, judge_set);
+        if (!ramp.on && escape_wanted(judge_window, judge_set)) begin
+          if (escape_held(cdr_track, was_locked, level_hold)) ramps_held++;
+          else start_ramp = 1'b1;
+        end
         start_tag = judge_window.tag;
       end
       if (lock.lock && !was_locked) lock_rises++;
       if (!lock.lock && was_locked) lock_falls++;
       if (lock.lock != was_locked) last_lock_change = index;
+
+      // Level hold, against vga_code one edge before and on the fall of lock
+      level_hold = level_hold_step(level_hold, vga_cycle != vga_last, was_locked && !lock.lock);
+      vga_last = vga_cycle;
 
       // Lock window accumulation
       judge_due = 1'b0;
@@ -1590,6 +1632,7 @@ package stg_ref_pkg;
       // Loop filter input
       block = get(number);
       set = set_of(block);
+      block.pd_in = block.pd_sums[cdr_track];
       taken = block.slicer_valid && !cdr_hold;
       pd_in = taken ? block.pd_in : 0;
       closed = closed_count(block.slicer_err, int'(set.ctrl.eye_thr));
@@ -1624,6 +1667,7 @@ package stg_ref_pkg;
       front_closed = closed;
       front_late = late;
       front_early = early;
+      front_track = cdr_track;
       front_ramp = ramp_value;
       front_set = set;
       front_tag = block.tag;
@@ -1709,6 +1753,8 @@ package stg_ref_pkg;
       agc_fast = seq.agc_fast();
       adapt_run = seq.adapt_run();
       cdr_hold = seq.cdr_hold();
+      cdr_track = seq.cdr_track();
+      vga_cycle = agc.vga_code;
       seq.step(index, agc.signal_detect, lock.lock, sets[work_tag].ctrl, pending);
       if (flip) apply_flip();
       number = index;

@@ -11,15 +11,16 @@ module stg_ref_selftest;
 
   // DETECTOR TOLERANCES
 
-  // In LR the errors an exact scale of linear references leave -(g-1)*lambda*beta*a_{k-2}*(a_k +
-  // beta*a_{k-1}) a lane, uncorrelated between lanes with a variance of 25*((g-1)*lambda*beta)^2
-  // * (1 + beta^2). SR has only the first sum, (g-1)*lambda*beta*(a_{k-1}^2 - a_{k-2}*a_k) a
-  // lane, with a mean of 5*(g-1)*lambda*beta and a variance of 41*((g-1)*lambda*beta)^2. The
-  // bounds are five standard deviations of the mean of 200 blocks of 158 terms: LR
-  // (g-1)*lambda*beta = 3 and beta = 1/2 give 14.9, SR tap 20 at |g-1| = 1 gives 28.5 about a
-  // mean of 3,950.
+  // With both sums the errors an exact scale of linear references leave -(g-1)*lambda*beta*
+  // a_{k-2}*(a_k + beta*a_{k-1}) a lane, uncorrelated between lanes with a variance of
+  // 25*((g-1)*lambda*beta)^2 * (1 + beta^2). The first sum alone (SR with cdr_track 0) leaves
+  // (g-1)*lambda*beta*(a_{k-1}^2 - a_{k-2}*a_k) a lane, with a mean of 5*(g-1)*lambda*beta and a
+  // variance of 41*((g-1)*lambda*beta)^2. The bounds are five standard deviations of the mean
+  // of 200 blocks of 158 terms: LR (g-1)*lambda*beta = 3 and beta = 1/2 give 14.9, SR tap 20
+  // at |g-1| = 1 gives 28.5 about a mean of 3,950 with the first sum and 22.5 about 0 with both.
   localparam longint PD_TOL_LR = 75;
   localparam longint PD_TOL_SR = 143;
+  localparam longint PD_TOL_SR_TRACK = 113;
 
   // At +1.9 dB the mask leaves a mean of 158 * 27/64 = 66.7 and a standard deviation of 10.4 for
   // the mean, both by enumeration of the kept patterns. Without the mask every railed lane, an
@@ -122,7 +123,8 @@ module stg_ref_selftest;
 
     // A pattern block against the same run without it: theta first differs after edge n + L - 2
     // and pi_code after edge n + L - 1. The background moves the loop too, so only the
-    // difference of the two runs carries the latency.
+    // difference of the two runs carries the latency. The sequencer stays in IDLE untrained, so
+    // cdr_track is 0.
     function string run_loop_timing();
       stg_ref_model #(LANES, VARIANT) quiet;
       int pattern[];
@@ -151,7 +153,7 @@ module stg_ref_selftest;
       slicer_block(zero, coef, 0, sym, err, flag, rail);
       carry = sym[LANES-1];
       slicer_block(zero, coef, carry, sym, err, flag, rail);
-      background_step = phase_step(pd_sum(VARIANT, sym, err, rail, coef));
+      background_step = phase_step(pd_sum(VARIANT, sym, err, rail, coef, 1'b0));
 
       // One step up from -64 to 63 after lane 1, or its mirror image if that one leaves theta
       expected = 0;
@@ -160,7 +162,7 @@ module stg_ref_selftest;
           pattern[lane] = ((lane < PD_FIRST) == (mirror == 0)) ? -64 : 63;
         end
         slicer_block(pattern, coef, carry, sym, err, flag, rail);
-        expected = phase_step(pd_sum(VARIANT, sym, err, rail, coef)) - background_step;
+        expected = phase_step(pd_sum(VARIANT, sym, err, rail, coef, 1'b0)) - background_step;
       end
       if (expected == 0) return "pattern moves theta as the background does";
       if (abs_value(expected) >= (longint'(1) <<< PHASE_FRAC)) return "pattern step above a code";
@@ -254,6 +256,268 @@ module stg_ref_selftest;
         if (closed_eye && number == first + LOOP_LATENCY + 1 &&
             model.loop.theta != THETA_W'(model.sets[0].ctrl.esc_step) << PMAX_SHIFT)
           return $sformatf("theta %0d after edge %0d", model.loop.theta, number);
+      end
+      return "";
+    endfunction
+
+    // Symbols at 9/8 of references with a tap of 20, so that the two detector sums differ.
+    // cdr_track is 1 from the cycle that ends with edge track_edge, and every edge changes F by
+    // pd_in << (31 - ki) of the block at the loop filter input on the cycle before, which is
+    // the second sum in LR and, from block track_edge - L + 3 on, in SR.
+    function string run_detector_track(longint track_edge);
+      int levels[4] = '{-48, -16, 16, 48};
+      coef_grp_t coef;
+      int previous;
+      int differ_before;
+      int differ_after;
+      for (int tag = 0; tag < 2; tag++) begin
+        for (int level = 0; level < 4; level++)
+        model.sets[tag].coef.level[level] = LEVEL_W'(levels[level]);
+        model.sets[tag].coef.feedback = FB_W'(20);
+      end
+      coef = model.sets[0].coef;
+      previous = 0;
+      differ_before = 0;
+      differ_after = 0;
+      for (longint number = 0; number <= track_edge + 40; number++) begin
+        int adc[];
+        longint integrator;
+        longint loop_block;
+        longint expected;
+        adc = new[LANES];
+        for (int lane = 0; lane < LANES; lane++) begin
+          int sym;
+          sym = $urandom_range(0, 3);
+          adc[lane] = 9 * branch_ref(coef, previous, sym) / 8;
+          previous = sym;
+        end
+
+        // A trained flag set by hand in IDLE raises cdr_track and no other sequencer output
+        if (number == track_edge) model.seq.trained = 1'b1;
+        integrator = longint'(model.loop.integrator);
+        model.step(pack(adc), 5'(number), 1'b1, 1'b0);
+        if (model.errors.size() != 0) return model.errors[0];
+        if (model.cdr_track != (number >= track_edge)) begin
+          return $sformatf("cdr_track %0d on the cycle that ends with edge %0d", model.cdr_track,
+                           number);
+        end
+
+        // The block whose pd_in F takes on this edge
+        loop_block = number - LOOP_LATENCY + 2;
+        expected = 0;
+        if (model.get(loop_block).slicer_valid) begin
+          stg_ref_block block;
+          int first;
+          int both;
+          bit second;
+          block = model.get(loop_block);
+          first = pd_sum(VARIANT_SR, block.slicer_sym, block.slicer_err, block.slicer_rail,
+                         model.set_of(block).coef, 1'b0);
+          both = pd_sum(VARIANT_LR, block.slicer_sym, block.slicer_err, block.slicer_rail,
+                        model.set_of(block).coef, 1'b0);
+          second = VARIANT == VARIANT_LR || loop_block + LOOP_LATENCY - 3 >= track_edge;
+          if (first != both && loop_block + LOOP_LATENCY - 3 >= track_edge) differ_after++;
+          if (first != both && loop_block + LOOP_LATENCY - 3 < track_edge) differ_before++;
+          expected = longint'(second ? both : first) <<< (31 - int'(model.set_of(block).gear.ki));
+        end
+        if (longint'(model.loop.integrator) - integrator != expected) begin
+          return $sformatf("F moved by %0d on edge %0d, expected %0d for block %0d",
+                           longint'(model.loop.integrator) - integrator, number, expected,
+                           loop_block);
+        end
+      end
+      if (differ_before == 0 || differ_after == 0) return "the two sums never differ";
+      if (model.slip_count != 0 || model.ramps != 0) return "a slip or a ramp moved F";
+      return "";
+    endfunction
+
+    // Blocks with every error at 4, whose first sum is 4 * (a(d_1) - a(d_{LANES-1})) with h = 0:
+    // late blocks (-24) up to block 19, four closed blocks at y = 32 (e = 16 > eye_thr 8), then
+    // early blocks (+24). The eye closes on block 23 and opens on block 30, and block 31 gives
+    // the open run its entry side, so a late slip is classified on it. cdr_track is 1 from the
+    // cycle that ends with edge track_edge (-1 for never). aid is the change of F on edge
+    // slip_block + L - 2 beyond pd_in << 10.
+    function string run_slip(longint track_edge, output longint slip_block, output longint aid);
+      localparam longint CLOSED_FIRST = 20;
+      int levels[4] = '{-48, -16, 16, 48};
+      for (int tag = 0; tag < 2; tag++) begin
+        for (int level = 0; level < 4; level++)
+        model.sets[tag].coef.level[level] = LEVEL_W'(levels[level]);
+        model.sets[tag].coef.feedback = '0;
+        model.sets[tag].ctrl.eye_thr = 8'd8;
+      end
+      slip_block = -1;
+      aid = 0;
+      for (longint number = 0; number <= CLOSED_FIRST + 11 + LOOP_LATENCY; number++) begin
+        int adc[];
+        longint integrator;
+        adc = new[LANES];
+        for (int lane = 0; lane < LANES; lane++) begin
+          int sym;
+          bit late;
+          late = number < CLOSED_FIRST;
+          sym  = $urandom_range(0, 3);
+          if (lane == 1) sym = late ? 0 : 3;
+          if (lane == LANES - 1) sym = late ? 3 : 0;
+          adc[lane] = levels[sym] + 4;
+          if (number >= CLOSED_FIRST && number < CLOSED_FIRST + 4) adc[lane] = 32;
+        end
+        if (number == track_edge) model.seq.trained = 1'b1;
+        integrator = longint'(model.loop.integrator);
+        model.step(pack(adc), 5'(number), 1'b1, 1'b0);
+        if (model.errors.size() != 0) return model.errors[0];
+        if (slip_block < 0 && model.slip_count != 0) slip_block = model.last_slip_index;
+        if (slip_block >= 0 && number == slip_block + LOOP_LATENCY - 2) begin
+          aid = longint'(model.loop.integrator) - integrator -
+              (longint'(model.get(slip_block).pd_in) <<< 10);
+          if (model.lock.slips != 1) return "the slip is not in the lock window";
+        end
+      end
+      if (model.slips_late != 1 || model.slips_early != 0) begin
+        return $sformatf("%0d late and %0d early slips", model.slips_late, model.slips_early);
+      end
+      if (model.get(slip_block).pd_in != 24) begin
+        return $sformatf("pd_in %0d on block %0d", model.get(slip_block).pd_in, slip_block);
+      end
+      return "";
+    endfunction
+
+    // One-block lock windows on a closed eye (eye_thr 0, every error above it) at a constant 40,
+    // so that every window judged wants a ramp. The ungated AGC at target 40 steps down once on
+    // block 0 at 44, so vga_code moves after edge 3. load_edge and ramp_edge are the edges
+    // after which the level hold first reads CDR_LEVEL_HOLD and the first ramp has started.
+    function string run_hold_gain(bit track, output longint load_edge, output longint ramp_edge,
+                                  output longint held);
+      int level[];
+      level = new[LANES];
+      for (int tag = 0; tag < 2; tag++) begin
+        model.sets[tag].ctrl.lock_window = 4'd0;
+        model.sets[tag].ctrl.eye_thr = 8'd0;
+        model.sets[tag].coef.feedback = '0;
+        model.sets[tag].ctrl.agc_en = 1'b1;
+        model.sets[tag].ctrl.agc_ungated = 1'b1;
+        model.sets[tag].ctrl.agc_window = 4'd0;
+        model.sets[tag].ctrl.agc_target = 8'd40;
+        model.sets[tag].ctrl.agc_deadband = 8'd0;
+      end
+      model.seq.trained = track;
+      load_edge = -1;
+      ramp_edge = -1;
+      for (longint number = 0; number <= 600; number++) begin
+        for (int lane = 0; lane < LANES; lane++) level[lane] = (number == 0) ? 44 : 40;
+        model.step(pack(level), 5'(0), 1'b1, 1'b0);
+        if (model.errors.size() != 0) return model.errors[0];
+        if (model.exp_vga_code != ((number >= 3) ? VGA_RESET - 1 : VGA_RESET)) begin
+          return $sformatf("vga_code %0d after edge %0d", model.exp_vga_code, number);
+        end
+        if (load_edge < 0 && model.level_hold == REF_LEVEL_HOLD) load_edge = number;
+        if (ramp_edge < 0 && model.ramps != 0) ramp_edge = number;
+      end
+      held = model.ramps_held;
+      return "";
+    endfunction
+
+    // One-block lock windows at the third reference, so the eye is open and lock rises, then
+    // from block 40 on at one below the midpoint of the two upper references, which closes
+    // it. The window of block 40 ends lock on edge 40 + L - 1 and every window from it on
+    // wants a ramp. The AGC is off, so only the fall of lock loads the level hold.
+    function string run_hold_lock(bit track, output longint fall_edge, output longint load_edge,
+                                  output longint ramp_edge, output longint held);
+      localparam longint CLOSED_FIRST = 40;
+      int level[];
+      int open_level;
+      int closed_level;
+      level = new[LANES];
+      for (int tag = 0; tag < 2; tag++) begin
+        model.sets[tag].ctrl.lock_window = 4'd0;
+        model.sets[tag].coef.feedback = '0;
+      end
+      open_level = int'($signed(model.sets[0].coef.level[2]));
+      closed_level = (open_level + int'($signed(model.sets[0].coef.level[3]))) / 2 - 1;
+      model.seq.trained = track;
+      fall_edge = -1;
+      load_edge = -1;
+      ramp_edge = -1;
+      for (longint number = 0; number <= 600; number++) begin
+        for (int lane = 0; lane < LANES; lane++)
+        level[lane] = (number < CLOSED_FIRST) ? open_level : closed_level;
+        model.step(pack(level), 5'(0), 1'b1, 1'b0);
+        if (model.errors.size() != 0) return model.errors[0];
+        if (fall_edge < 0 && model.lock_falls != 0) fall_edge = number;
+        if (load_edge < 0 && model.level_hold == REF_LEVEL_HOLD) load_edge = number;
+        if (ramp_edge < 0 && model.ramps != 0) ramp_edge = number;
+      end
+      if (model.lock_rises != 1 || model.lock_falls != 1) begin
+        return $sformatf("lock rose %0d and fell %0d times", model.lock_rises, model.lock_falls);
+      end
+      if (fall_edge != CLOSED_FIRST + LOOP_LATENCY - 1) begin
+        return $sformatf("lock fell on edge %0d", fall_edge);
+      end
+      held = model.ramps_held;
+      return "";
+    endfunction
+
+    // The slip on block 31 steps F by -(faid_step << 21) unless cdr_track is 1 on the cycle the
+    // block is at the loop filter input, which ends with edge 31 + L - 3
+    function string check_slip_aid();
+      localparam longint SLIP_BLOCK = 31;
+      longint track_edges[3];
+      track_edges = '{-1, SLIP_BLOCK + LOOP_LATENCY - 3, SLIP_BLOCK + LOOP_LATENCY - 2};
+      foreach (track_edges[run]) begin
+        stg_ref_scenario #(LANES, VARIANT) scenario;
+        longint slip_block;
+        longint aid;
+        longint expected;
+        string reason;
+        scenario = new();
+        reason = scenario.run_slip(track_edges[run], slip_block, aid);
+        if (reason != "") return $sformatf("cdr_track from edge %0d: %s", track_edges[run], reason);
+        if (slip_block != SLIP_BLOCK) begin
+          return $sformatf("cdr_track from edge %0d: slip on block %0d", track_edges[run],
+                           slip_block);
+        end
+        expected = (run == 1) ? 0 : -(longint'(gear_acq_default().faid_step) <<< 21);
+        if (aid != expected) begin
+          return $sformatf("cdr_track from edge %0d: aid %0d, expected %0d", track_edges[run], aid,
+                           expected);
+        end
+      end
+      return "";
+    endfunction
+
+    // The gain step moves vga_code after edge 3, so the hold loads on edge 4 and reads 0 again
+    // on the cycle that ends with edge 517. The fall of lock loads it on its own edge, so the
+    // first window judged with the count at 0 ends on the edge 513 after it. Without cdr_track
+    // the first window judged starts the ramp.
+    function string check_level_hold();
+      longint first_judged;
+      first_judged = longint'(ffe_span(VARIANT, LANES)) + LOOP_LATENCY;
+      for (int track = 0; track < 2; track++) begin
+        stg_ref_scenario #(LANES, VARIANT) gain;
+        stg_ref_scenario #(LANES, VARIANT) lock;
+        longint fall_edge;
+        longint load_edge;
+        longint ramp_edge;
+        longint held;
+        string reason;
+        gain = new();
+        reason = gain.run_hold_gain(track == 1, load_edge, ramp_edge, held);
+        if (reason != "") return $sformatf("gain step, cdr_track %0d: %s", track, reason);
+        if (load_edge != 4 || ramp_edge != (track ? 517 : first_judged) ||
+            held != (track ? 517 - first_judged : 0)) begin
+          return $sformatf(
+              "gain step, cdr_track %0d: hold loaded on edge %0d, ramp on edge %0d, %0d held",
+              track, load_edge, ramp_edge, held);
+        end
+        lock = new();
+        reason = lock.run_hold_lock(track == 1, fall_edge, load_edge, ramp_edge, held);
+        if (reason != "") return $sformatf("fall of lock, cdr_track %0d: %s", track, reason);
+        if (load_edge != fall_edge || ramp_edge != fall_edge + (track ? 513 : 0) ||
+            held != (track ? 513 : 0)) begin
+          return $sformatf("lock fell on edge %0d, cdr_track %0d: hold loaded on edge %0d, %s",
+                           fall_edge, track, load_edge,
+                           $sformatf("ramp on edge %0d, %0d held", ramp_edge, held));
+        end
       end
       return "";
     endfunction
@@ -408,8 +672,8 @@ module stg_ref_selftest;
   endtask
 
   // Errors of numerator / denominator times the branch references of random blocks
-  task automatic pd_scale_case(string name, variant_e variant, coef_grp_t coef, int numerator,
-                               int denominator, int tolerance);
+  task automatic pd_scale_case(string name, variant_e variant, bit track, coef_grp_t coef,
+                               int numerator, int denominator, int tolerance);
     int sym[];
     int err[];
     bit rail[];
@@ -440,18 +704,18 @@ module stg_ref_selftest;
         previous = sym[k];
       end
       expect_equal($sformatf("%s block %0d errors an exact scale", name, block), exact, 1);
-      total += pd_sum(variant, sym, err, rail, coef);
-      first_total += pd_sum(VARIANT_LR, sym, err, rail, no_feedback);
+      total += pd_sum(variant, sym, err, rail, coef, track);
+      first_total += pd_sum(VARIANT_LR, sym, err, rail, no_feedback, 1'b0);
     end
 
     // Mean of the first sum, 5 * (g - 1) * lambda * beta a lane
     first_expected = 5 * longint'(numerator) * $signed(coef.level[2]) * $signed(coef.feedback) *
         (PD_SCALE_LANES - PD_FIRST) / (longint'(denominator) << FB_FRAC);
-    centre = (variant == VARIANT_LR) ? 0 : first_expected;
+    centre = (variant == VARIANT_LR || track) ? 0 : first_expected;
     expect_equal($sformatf("%s mean pd_sum within %0d of %0d", name, tolerance, centre),
                  abs_value(total - centre * PD_SCALE_BLOCKS) <= longint'(tolerance) *
                  PD_SCALE_BLOCKS, 1);
-    if (variant == VARIANT_LR) begin
+    if (variant == VARIANT_LR || track) begin
       expect_equal($sformatf("%s mean of the first sum within 1/8 of %0d", name, first_expected),
                    8 * abs_value(first_total - first_expected * PD_SCALE_BLOCKS) <=
                    abs_value(first_expected) * PD_SCALE_BLOCKS, 1);
@@ -500,8 +764,8 @@ module stg_ref_selftest;
         if (rail[k]) rails++;
       end
       expect_equal($sformatf("+1.9 dB block %0d has railed lanes", block), rails > 0, 1);
-      masked_total += pd_sum(VARIANT_LR, sym, err, rail, coef);
-      unmasked_total += pd_sum(VARIANT_LR, sym, err, no_rail, coef);
+      masked_total += pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b0);
+      unmasked_total += pd_sum(VARIANT_LR, sym, err, no_rail, coef, 1'b0);
     end
 
     // The mask keeps 50 of the 64 patterns of d_{k-2} .. d_k, and over those the scale part
@@ -531,29 +795,42 @@ module stg_ref_selftest;
 
     // Scale of the references
     coef = set_default(VARIANT_LR).coef;
-    pd_scale_case("LR reset, g - 1 = -1/4", VARIANT_LR, coef, -1, 4, PD_TOL_LR);
-    pd_scale_case("LR reset, g - 1 = 1/4", VARIANT_LR, coef, 1, 4, PD_TOL_LR);
+    pd_scale_case("LR reset, g - 1 = -1/4", VARIANT_LR, 1'b0, coef, -1, 4, PD_TOL_LR);
+    pd_scale_case("LR reset, g - 1 = 1/4", VARIANT_LR, 1'b0, coef, 1, 4, PD_TOL_LR);
     coef = set_default(VARIANT_SR).coef;
     coef.feedback = FB_W'(20);
-    pd_scale_case("SR tap 20, g - 1 = -1", VARIANT_SR, coef, -1, 1, PD_TOL_SR);
-    pd_scale_case("SR tap 20, g - 1 = 1", VARIANT_SR, coef, 1, 1, PD_TOL_SR);
+    pd_scale_case("SR tap 20, g - 1 = -1", VARIANT_SR, 1'b0, coef, -1, 1, PD_TOL_SR);
+    pd_scale_case("SR tap 20, g - 1 = 1", VARIANT_SR, 1'b0, coef, 1, 1, PD_TOL_SR);
+    pd_scale_case("SR tap 20, g - 1 = -1, tracking", VARIANT_SR, 1'b1, coef, -1, 1,
+                  PD_TOL_SR_TRACK);
+    pd_scale_case("SR tap 20, g - 1 = 1, tracking", VARIANT_SR, 1'b1, coef, 1, 1,
+                  PD_TOL_SR_TRACK);
     pd_rail_case();
 
     // Four lanes. pd_2 = -13, pd_3 = -11, g_2 = 21, g_3 = -2, and (45 * 19 + 64) >>> 7 = 7.
-    // A tap of -45 gives (-855 + 64) >>> 7 = -7. SR keeps the first sum at every tap.
+    // A tap of -45 gives (-855 + 64) >>> 7 = -7. SR keeps the first sum at every tap while
+    // cdr_track is 0 and takes the second as LR does once it is 1.
     coef.feedback = FB_W'(45);
-    expect_equal("four lanes, LR h 45", pd_sum(VARIANT_LR, sym, err, rail, coef), -31);
-    expect_equal("four lanes, SR h 45", pd_sum(VARIANT_SR, sym, err, rail, coef), -24);
+    expect_equal("four lanes, LR h 45", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b0), -31);
+    expect_equal("four lanes, LR h 45, tracking", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b1),
+                 -31);
+    expect_equal("four lanes, SR h 45", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b0), -24);
+    expect_equal("four lanes, SR h 45, tracking", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1),
+                 -31);
     coef.feedback = FB_W'(-45);
-    expect_equal("four lanes, LR h -45", pd_sum(VARIANT_LR, sym, err, rail, coef), -17);
-    expect_equal("four lanes, SR h -45", pd_sum(VARIANT_SR, sym, err, rail, coef), -24);
+    expect_equal("four lanes, LR h -45", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b0), -17);
+    expect_equal("four lanes, SR h -45", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b0), -24);
+    expect_equal("four lanes, SR h -45, tracking",
+                 pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1), -17);
     coef.feedback = '0;
-    expect_equal("four lanes, LR h 0", pd_sum(VARIANT_LR, sym, err, rail, coef), -24);
+    expect_equal("four lanes, LR h 0", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b0), -24);
+    expect_equal("four lanes, SR h 0, tracking", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1),
+                 -24);
 
     // Six lanes with lane 2 at the rail, so k = 2 and 3 drop. pd_4 = 2, pd_5 = 44, g_4 = 10,
     // g_5 = 8, and (64 * 18 + 64) >>> 7 = 9. Without the mask pd_2 = 49, pd_3 = -13, g_2 = -2,
     // g_3 = 129, and the sum is 82 - ((64 * 145 + 64) >>> 7) = 9. SR gives the first sums, 46
-    // and 82.
+    // and 82, while cdr_track is 0.
     coef = set_default(VARIANT_LR).coef;
     slicer_block(y, coef, 0, railed_sym, railed_err, railed_flag, railed);
     for (int k = 0; k < y.size(); k++) begin
@@ -562,13 +839,17 @@ module stg_ref_selftest;
       expect_equal($sformatf("railed block lane %0d rail", k), railed[k], k == 2);
     end
     expect_equal("six lanes, lane 2 railed, LR h 64",
-                 pd_sum(VARIANT_LR, railed_sym, railed_err, railed, coef), 37);
+                 pd_sum(VARIANT_LR, railed_sym, railed_err, railed, coef, 1'b0), 37);
     expect_equal("six lanes, no mask, LR h 64",
-                 pd_sum(VARIANT_LR, railed_sym, railed_err, no_rail, coef), 9);
+                 pd_sum(VARIANT_LR, railed_sym, railed_err, no_rail, coef, 1'b0), 9);
     expect_equal("six lanes, lane 2 railed, SR h 64",
-                 pd_sum(VARIANT_SR, railed_sym, railed_err, railed, coef), 46);
+                 pd_sum(VARIANT_SR, railed_sym, railed_err, railed, coef, 1'b0), 46);
     expect_equal("six lanes, no mask, SR h 64",
-                 pd_sum(VARIANT_SR, railed_sym, railed_err, no_rail, coef), 82);
+                 pd_sum(VARIANT_SR, railed_sym, railed_err, no_rail, coef, 1'b0), 82);
+    expect_equal("six lanes, lane 2 railed, SR h 64, tracking",
+                 pd_sum(VARIANT_SR, railed_sym, railed_err, railed, coef, 1'b1), 37);
+    expect_equal("six lanes, no mask, SR h 64, tracking",
+                 pd_sum(VARIANT_SR, railed_sym, railed_err, no_rail, coef, 1'b1), 9);
   endtask
 
   task automatic test_decode_hand();
@@ -614,58 +895,69 @@ module stg_ref_selftest;
 
     // Proportional clamp at pmax 64, integrator from ki 21
     state = '0;
-    next  = loop_step(state, 100000, 0, 1'b0, 1'b0, set);
+    next  = loop_step(state, 100000, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("theta after a large pd", next.theta, 64 << 12);
     expect_equal("F after a large pd", next.integrator, 64'sd102400000);
     expect_equal("f after a large pd", next.freq, 3125);
-    next = loop_step(next, -100000, 0, 1'b0, 1'b0, set);
+    next = loop_step(next, -100000, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("theta uses the f of the old F", next.theta, 3125);
     expect_equal("F back to 0", next.integrator, 0);
 
     // The ramp adds inside the clamp
-    next = loop_step(state, 0, 4 << 12, 1'b0, 1'b0, set);
+    next = loop_step(state, 0, 4 << 12, 1'b0, 1'b0, set, 1'b0);
     expect_equal("ramp alone", next.theta, 4 << 12);
-    next = loop_step(state, 100000, 4 << 12, 1'b0, 1'b0, set);
+    next = loop_step(state, 100000, 4 << 12, 1'b0, 1'b0, set, 1'b0);
     expect_equal("ramp inside the clamp", next.theta, 64 << 12);
 
     // Small sums accumulate, and f rounds halves upwards
     next = state;
-    for (int block = 0; block < 15; block++) next = loop_step(next, 1, 0, 1'b0, 1'b0, set);
+    for (int block = 0; block < 15; block++) next = loop_step(next, 1, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("fifteen sums of 1 in F", next.integrator, 15360);
     expect_equal("F of 15360 rounds to f 0", next.freq, 0);
-    next = loop_step(next, 1, 0, 1'b0, 1'b0, set);
+    next = loop_step(next, 1, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("F of one half rounds up to f 1", next.freq, 1);
     next = state;
-    next = loop_step(next, -16, 0, 1'b0, 1'b0, set);
+    next = loop_step(next, -16, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("F of minus one half rounds up to f 0", next.freq, 0);
-    next = loop_step(next, -1, 0, 1'b0, 1'b0, set);
+    next = loop_step(next, -1, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("F below minus one half gives f -1", next.freq, -1);
 
     // Frequency aid of the slips judged on the block
-    next = loop_step(state, 3000, 0, 1'b1, 1'b0, set);
+    next = loop_step(state, 3000, 0, 1'b1, 1'b0, set, 1'b0);
     expect_equal("late slip aid", next.freq, -16226);
-    next = loop_step(state, -3000, 0, 1'b0, 1'b1, set);
+    expect_equal("late slip aid, F", next.integrator, 3072000 - (255 << 21));
+    next = loop_step(state, -3000, 0, 1'b0, 1'b1, set, 1'b0);
     expect_equal("early slip aid", next.freq, 16226);
     set.gear.faid_en = 1'b0;
-    next = loop_step(state, 3000, 0, 1'b1, 1'b0, set);
+    next = loop_step(state, 3000, 0, 1'b1, 1'b0, set, 1'b0);
     expect_equal("no aid in the tracking gear", next.freq, 94);
     set.gear.faid_en = 1'b1;
 
+    // With cdr_track 1 the acquisition gear keeps its slips from F: 3000 << 10 alone
+    next = loop_step(state, 3000, 0, 1'b1, 1'b0, set, 1'b1);
+    expect_equal("late slip while tracking, F", next.integrator, 3072000);
+    expect_equal("late slip while tracking, f", next.freq, 94);
+    next = loop_step(state, -3000, 0, 1'b0, 1'b1, set, 1'b1);
+    expect_equal("early slip while tracking, F", next.integrator, -3072000);
+    expect_equal("early slip while tracking, f", next.freq, -94);
+    next = loop_step(state, 3000, 0, 1'b0, 1'b0, set, 1'b1);
+    expect_equal("no slip while tracking, F", next.integrator, 3072000);
+
     // A slow integrator (ki 25) keeps a sum that a floored step would drop
     set.gear.ki = 5'd25;
-    next = loop_step(state, 3, 0, 1'b0, 1'b0, set);
+    next = loop_step(state, 3, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("sum of 3 at ki 25", next.integrator, 192);
     set.gear.ki = 5'd21;
 
     // Frequency limit
     state.integrator = 35'(64'sd13194133504);
     state.freq = 20'(FREQ_MAX);
-    next = loop_step(state, 1000, 0, 1'b0, 1'b0, set);
+    next = loop_step(state, 1000, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("F limit", next.integrator, 64'sd13194133504);
     expect_equal("f limit", next.freq, FREQ_MAX);
     state.integrator = 35'(-64'sd13194133504);
     state.freq = 20'(-FREQ_MAX);
-    next = loop_step(state, -1000, 0, 1'b0, 1'b0, set);
+    next = loop_step(state, -1000, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("f lower limit", next.freq, -FREQ_MAX);
 
     // Manual mode moves one code the short way round
@@ -675,15 +967,15 @@ module stg_ref_selftest;
     state.theta = {7'd120, 16'h1234};
     state.integrator = 35'sd777 <<< 15;
     state.freq = 20'sd777;
-    next = loop_step(state, 5000, 0, 1'b1, 1'b0, set);
+    next = loop_step(state, 5000, 0, 1'b1, 1'b0, set, 1'b0);
     expect_equal("manual step up across the wrap", next.theta, {7'd121, 16'h1234});
     expect_equal("manual holds F", next.integrator, 777 <<< 15);
     expect_equal("manual holds f", next.freq, 777);
     state.theta = {7'd5, 16'h0};
-    next = loop_step(state, 0, 0, 1'b0, 1'b0, set);
+    next = loop_step(state, 0, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("manual hold", next.theta, {7'd5, 16'h0});
     state.theta = {7'd9, 16'h0};
-    next = loop_step(state, 0, 0, 1'b0, 1'b0, set);
+    next = loop_step(state, 0, 0, 1'b0, 1'b0, set, 1'b0);
     expect_equal("manual step down", next.theta, {7'd8, 16'h0});
   endtask
 
@@ -916,11 +1208,12 @@ module stg_ref_selftest;
   endtask
 
   task automatic test_escape_hand();
-    ramp_state_t  state;
-    ramp_state_t  next;
-    lock_window_t window;
-    set_t         set;
-    longint       ramp;
+    ramp_state_t                    state;
+    ramp_state_t                    next;
+    lock_window_t                   window;
+    set_t                           set;
+    longint                         ramp;
+    logic        [LEVEL_HOLD_W-1:0] hold;
     set = set_default(VARIANT_LR);
     set.ctrl.lock_window = 4'd2;
     window = '0;
@@ -957,6 +1250,28 @@ module stg_ref_selftest;
     state = next;
     ramp = ramp_step(state, 1'b1, set, 1'b1, 1'b0, next);
     expect_equal("mask counts down", next.mask, 31);
+
+    // Level hold count
+    hold = '0;
+    hold = level_hold_step(hold, 1'b0, 1'b0);
+    expect_equal("level hold stays at 0", hold, 0);
+    hold = level_hold_step(hold, 1'b1, 1'b0);
+    expect_equal("gain change loads the level hold", hold, 512);
+    hold = level_hold_step(hold, 1'b0, 1'b0);
+    expect_equal("level hold counts down", hold, 511);
+    hold = level_hold_step(hold, 1'b0, 1'b1);
+    expect_equal("fall of lock loads the level hold", hold, 512);
+    hold = level_hold_step(hold, 1'b1, 1'b1);
+    expect_equal("both load the level hold once", hold, 512);
+    hold = 10'd1;
+    hold = level_hold_step(hold, 1'b0, 1'b0);
+    expect_equal("level hold reaches 0", hold, 0);
+
+    // The hold and lock stop a ramp only while tracking
+    expect_equal("tracking, in lock", escape_held(1'b1, 1'b1, '0), 1);
+    expect_equal("tracking, count 1", escape_held(1'b1, 1'b0, 10'd1), 1);
+    expect_equal("tracking, count 0, no lock", escape_held(1'b1, 1'b0, '0), 0);
+    expect_equal("not tracking, in lock, count 512", escape_held(1'b0, 1'b1, 10'd512), 0);
   endtask
 
   task automatic test_agc_hand();
@@ -1321,7 +1636,16 @@ module stg_ref_selftest;
     ctrl_grp_t ctrl;
     longint at;
     longint los_edge;  // first edge stepped without signal, -1 for none
+    longint signal_edge;  // first edge stepped with signal again, -1 for none
     longint lol_edge;  // first edge stepped without lock, -1 for none
+
+    // Outputs in the cycle that ends with each edge
+    seq_state_e state_at[longint];
+    bit agc_run_at[longint];
+    bit agc_track_at[longint];
+    bit agc_fast_at[longint];
+    bit adapt_run_at[longint];
+    bit cdr_track_at[longint];
 
     function new(int t_track);
       seq = new(VARIANT_SR);
@@ -1332,6 +1656,7 @@ module stg_ref_selftest;
       ctrl.t_track = 16'(t_track);
       at = 0;
       los_edge = -1;
+      signal_edge = -1;
       lol_edge = -1;
       step_to(4);
       seq.start();
@@ -1341,8 +1666,14 @@ module stg_ref_selftest;
       while (at <= last) begin
         bit signal;
         bit lock;
-        signal = los_edge < 0 || at < los_edge;
+        signal = los_edge < 0 || at < los_edge || (signal_edge >= 0 && at >= signal_edge);
         lock = lol_edge < 0 || at < lol_edge;
+        state_at[at] = seq.state;
+        agc_run_at[at] = seq.agc_run();
+        agc_track_at[at] = seq.agc_track();
+        agc_fast_at[at] = seq.agc_fast();
+        adapt_run_at[at] = seq.adapt_run();
+        cdr_track_at[at] = seq.cdr_track();
         seq.step(at, signal, lock, ctrl, 1'b0);
         if (seq.owns_flip(at) && at >= seq.raised_edge + 2) seq.flip_at = at;
         at++;
@@ -1411,6 +1742,110 @@ module stg_ref_selftest;
     expect_equal("re-acquisition: from REACQUIRE", driver.seq.previous, SEQ_REACQUIRE);
     expect_equal("re-acquisition: BRINGUP_DONE", driver.seq.done_events, 2);
     expect_equal("re-acquisition: SNAP_BRINGUP unchanged", driver.seq.bringup, done_edge - left);
+  endtask
+
+  // Outputs of the cycle that ends with edge at, as the sequencer drives them
+  task automatic expect_outputs(string what, stg_seq_driver driver, longint at,
+                                seq_state_e state, bit agc_run, bit agc_track, bit agc_fast,
+                                bit adapt_run, bit cdr_track);
+    expect_equal({what, ": state"}, driver.state_at[at], state);
+    expect_equal({what, ": agc_run"}, driver.agc_run_at[at], agc_run);
+    expect_equal({what, ": agc_track"}, driver.agc_track_at[at], agc_track);
+    expect_equal({what, ": agc_fast"}, driver.agc_fast_at[at], agc_fast);
+    expect_equal({what, ": adapt_run"}, driver.adapt_run_at[at], adapt_run);
+    expect_equal({what, ": cdr_track"}, driver.cdr_track_at[at], cdr_track);
+  endtask
+
+  // Edges in first .. last whose cycle had cdr_track at value
+  function automatic int count_track(stg_seq_driver driver, longint first, longint last,
+                                     bit value);
+    int count;
+    count = 0;
+    for (longint at = first; at <= last; at++) if (driver.cdr_track_at[at] == value) count++;
+    return count;
+  endfunction
+
+  task automatic test_seq_track_hand();
+    stg_seq_driver driver;
+    longint entered;
+    longint done_edge;
+    longint reacquire_entered;
+    longint fail_entered;
+    longint track_entered;
+
+    // First bring-up: cdr_track from the first TRACK cycle, trained from the done edge
+    driver = new(200);
+    driver.step_to(400);
+    entered = driver.seq.state_edges[SEQ_TRACK];
+    done_edge = driver.seq.released_edge;
+    expect_equal("bring-up: no cdr_track before TRACK", count_track(driver, 0, entered, 1'b1), 0);
+    expect_outputs("bring-up, last FFE cycle", driver, entered, SEQ_FFE, 1'b0, 1'b0, 1'b0, 1'b1,
+                   1'b0);
+    expect_outputs("bring-up, first TRACK cycle", driver, entered + 1, SEQ_TRACK, 1'b1, 1'b1, 1'b0,
+                   1'b1, 1'b1);
+    expect_equal("bring-up: trained", driver.seq.trained, 1);
+
+    // Loss of signal on the edge before the done edge: not trained, so cdr_track falls and
+    // AGC leads to ACQUIRE
+    driver = new(200);
+    driver.los_edge = done_edge - 1;
+    driver.signal_edge = done_edge + 20;
+    driver.step_to(done_edge + 40);
+    expect_outputs("loss of signal before done, WAIT_SIGNAL", driver, done_edge,
+                   SEQ_WAIT_SIGNAL, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_outputs("loss of signal before done, AGC", driver, done_edge + 21, SEQ_AGC, 1'b1, 1'b0,
+                   1'b1, 1'b0, 1'b0);
+    expect_outputs("loss of signal before done, ACQUIRE", driver,
+                   driver.seq.state_edges[SEQ_ACQUIRE] + 1, SEQ_ACQUIRE, 1'b0, 1'b0, 1'b0, 1'b0,
+                   1'b0);
+    expect_equal("loss of signal before done: not trained", driver.seq.trained, 0);
+
+    // Loss of signal on the done edge: trained, so cdr_track holds through WAIT_SIGNAL and AGC
+    // into REACQUIRE and back to TRACK
+    driver = new(200);
+    driver.los_edge = done_edge;
+    driver.signal_edge = done_edge + 20;
+    driver.step_to(done_edge + 200);
+    expect_outputs("loss of signal on done, last TRACK cycle", driver, done_edge, SEQ_TRACK, 1'b1,
+                   1'b1, 1'b0, 1'b1, 1'b1);
+    expect_outputs("loss of signal on done, WAIT_SIGNAL", driver, done_edge + 1, SEQ_WAIT_SIGNAL,
+                   1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    expect_outputs("loss of signal on done, AGC", driver, done_edge + 21, SEQ_AGC, 1'b1, 1'b0, 1'b1,
+                   1'b0, 1'b1);
+    reacquire_entered = driver.seq.state_edges[SEQ_REACQUIRE];
+    expect_equal("loss of signal on done: REACQUIRE after AGC", reacquire_entered,
+                 done_edge + 20 + 9);
+    expect_outputs("loss of signal on done, REACQUIRE", driver, reacquire_entered + 1,
+                   SEQ_REACQUIRE, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1);
+    track_entered = driver.seq.state_edges[SEQ_TRACK];
+    expect_equal("loss of signal on done: back in TRACK", driver.seq.state, SEQ_TRACK);
+    expect_equal("loss of signal on done: TRACK after REACQUIRE", driver.seq.previous,
+                 SEQ_REACQUIRE);
+    expect_equal("loss of signal on done: cdr_track throughout",
+                 count_track(driver, done_edge + 1, done_edge + 200, 1'b0), 0);
+
+    // Loss of lock in TRACK, REACQUIRE runs out to FAIL, and START clears trained
+    driver = new(200);
+    driver.lol_edge = done_edge + 10;
+    driver.step_to(done_edge + 300);
+    reacquire_entered = driver.seq.state_edges[SEQ_REACQUIRE];
+    expect_equal("loss of lock: REACQUIRE entered", reacquire_entered, done_edge + 10);
+    expect_outputs("loss of lock, REACQUIRE", driver, reacquire_entered + 1, SEQ_REACQUIRE, 1'b1,
+                   1'b1, 1'b0, 1'b0, 1'b1);
+    fail_entered = driver.seq.state_edges[SEQ_FAIL];
+    expect_equal("loss of lock: FAIL after t_acq", fail_entered, reacquire_entered + 201);
+    expect_outputs("loss of lock, FAIL", driver, fail_entered + 1, SEQ_FAIL, 1'b1, 1'b0, 1'b0,
+                   1'b0, 1'b1);
+    driver.seq.start();
+    driver.step_to(done_edge + 310);
+    expect_equal("START from FAIL: taken", driver.seq.state_edges[SEQ_WAIT_SIGNAL],
+                 done_edge + 301);
+    expect_outputs("START from FAIL, its cycle", driver, done_edge + 301, SEQ_FAIL, 1'b1, 1'b0,
+                   1'b0, 1'b0, 1'b1);
+    expect_outputs("START from FAIL, WAIT_SIGNAL", driver, done_edge + 302, SEQ_WAIT_SIGNAL, 1'b0,
+                   1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("START from FAIL: no cdr_track after it",
+                 count_track(driver, done_edge + 302, done_edge + 310, 1'b1), 0);
   endtask
 
   // TOP-LEVEL MODEL SCENARIOS
@@ -1484,6 +1919,34 @@ module stg_ref_selftest;
     end
   endtask
 
+  // cdr_track in the clock recovery: the SR detector sum, the aid and the level hold
+  task automatic test_top_track();
+    begin
+      stg_ref_scenario #(32, VARIANT_SR) scenario = new();
+      top_check("SR 32 detector", scenario.run_detector_track(60));
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 detector", scenario.run_detector_track(60));
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_SR) scenario = new();
+      top_check("SR 16 slip aid", scenario.check_slip_aid());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 slip aid", scenario.check_slip_aid());
+    end
+    begin
+      stg_ref_scenario #(32, VARIANT_SR) scenario = new();
+      top_check("SR 32 level hold", scenario.check_level_hold());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 level hold", scenario.check_level_hold());
+    end
+  endtask
+
   // TEST SELECTION
 
   task automatic run(string name);
@@ -1506,8 +1969,10 @@ module stg_ref_selftest;
       "mlse_tie": test_mlse_tie();
       "mlse_viterbi": test_mlse_viterbi();
       "seq_hand": test_seq_hand();
+      "seq_track_hand": test_seq_track_hand();
       "top_clean": test_top_clean();
       "top_timing": test_top_timing();
+      "top_track": test_top_track();
       default: failures.push_back($sformatf("unknown test %s", name));
     endcase
     if (failures.size() == earlier_failures && checks == 0) failures.push_back("no check ran");
@@ -1538,8 +2003,10 @@ module stg_ref_selftest;
           "mlse_tie",
           "mlse_viterbi",
           "seq_hand",
+          "seq_track_hand",
           "top_clean",
-          "top_timing"
+          "top_timing",
+          "top_track"
       };
     end
     foreach (names[i]) run(names[i]);

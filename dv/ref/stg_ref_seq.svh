@@ -118,11 +118,15 @@ class stg_ref_seq;
   // OUTPUTS OF THE PRESENT STATE
 
   function bit agc_run();
-    return state inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_FAIL};
+    return state inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_REACQUIRE, SEQ_FAIL};
   endfunction
 
   function bit agc_track();
-    return state == SEQ_TRACK;
+    return state inside {SEQ_TRACK, SEQ_REACQUIRE};
+  endfunction
+
+  function bit cdr_track();
+    return state inside {SEQ_TRACK, SEQ_REACQUIRE} || trained;
   endfunction
 
   function bit agc_fast();
