@@ -583,11 +583,11 @@ package stg_ref_pkg;
     SIDE_EARLY = 2'd2
   } side_e;
 
-  // coef is the set the slicer read for the block, so h is the tap it used. track is cdr_track
+  // coef is the set the slicer read for the block, so h is the tap it used. scale is cdr_scale
   // on the cycle the block is at the loop filter input. SR leaves out the second sum while it
   // is 0, and LR uses it always.
   function automatic int pd_sum(variant_e variant, int sym[], int err[], bit rail[],
-                                coef_grp_t coef, bit track);
+                                coef_grp_t coef, bit scale);
     longint sum;
     longint g_sum;
     longint feedback;
@@ -599,7 +599,7 @@ package stg_ref_pkg;
       sum += longint'(err[k]) * symbol_value(sym[k-1]) - longint'(err[k-1]) * symbol_value(sym[k]);
       g_sum += longint'(err[k-1]) * symbol_value(sym[k-1]);
     end
-    if (variant != VARIANT_LR && !track) return int'(sum);
+    if (variant != VARIANT_LR && !scale) return int'(sum);
     return int'(sum - ((feedback * g_sum + (1 << (FB_FRAC - 1))) >>> FB_FRAC));
   endfunction
 
@@ -747,11 +747,11 @@ package stg_ref_pkg;
     return next;
   endfunction
 
-  // One loop filter update; ramp is r, late and early the unmasked slips of the block, track
-  // cdr_track on the cycle it was at the loop filter input
+  // One loop filter update; ramp is r, late and early the unmasked slips of the block, service
+  // cdr_service on the cycle it was at the loop filter input
   function automatic loop_state_t loop_step(input loop_state_t state, input int pd_in,
                                             input longint ramp, input bit late, input bit early,
-                                            input set_t set, input bit track);
+                                            input set_t set, input bit service);
     loop_state_t next;
     longint theta;
     longint integrator;
@@ -779,7 +779,7 @@ package stg_ref_pkg;
     proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)) + ramp, -limit, limit);
     integral = longint'(pd_in) <<< (INTEGRAL_ONE - int'(set.gear.ki));
     aid = 0;
-    if (set.gear.faid_en && !track) begin
+    if (set.gear.faid_en && !service) begin
       if (late) aid = -(longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC));
       else if (early) aid = longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
     end
@@ -877,21 +877,21 @@ package stg_ref_pkg;
         window.slips == 0 && window_closed(window, set.ctrl) > longint'(set.ctrl.lock_eye_thr);
   endfunction
 
-  // Level hold of the escape, CDR_LEVEL_HOLD of the specification
-  localparam int unsigned LEVEL_HOLD_W = 10;
-  localparam int unsigned REF_LEVEL_HOLD = 512;
+  // Level hold of the escape and the adaptation, CDR_LEVEL_HOLD of 2^4 cycle windows
+  localparam int unsigned LEVEL_HOLD_W = 20;
+  localparam int unsigned REF_LEVEL_HOLD_SHIFT = 4;
 
-  // The count on the next edge. changed is vga_code against its value one edge before, and fell
-  // the fall of lock on this edge.
+  // The count on the next edge. load is a change of vga_code or a fall of lock on the edge
+  // before, and window the agc_window of the block at the loop filter input.
   function automatic logic [LEVEL_HOLD_W-1:0] level_hold_step(logic [LEVEL_HOLD_W-1:0] hold,
-                                                               bit changed, bit fell);
-    if (changed || fell) return LEVEL_HOLD_W'(REF_LEVEL_HOLD);
+                                                               bit load, int window);
+    if (load) return LEVEL_HOLD_W'(longint'(1) <<< (window + REF_LEVEL_HOLD_SHIFT));
     return (hold != 0) ? hold - 1 : hold;
   endfunction
 
-  // Once tracking, a window judged in lock or inside the level hold starts no ramp
-  function automatic bit escape_held(bit track, bit locked, logic [LEVEL_HOLD_W-1:0] hold);
-    return track && (locked || hold != 0);
+  // In service a window judged in lock or inside the level hold starts no ramp
+  function automatic bit escape_held(bit service, bit locked, logic [LEVEL_HOLD_W-1:0] hold);
+    return service && (locked || hold != 0);
   endfunction
 
   typedef struct packed {
@@ -1106,7 +1106,7 @@ package stg_ref_pkg;
     bit out_valid;
     int out_bits[];
     bit out_rel[];
-    int pd_sums[2];  // pd_sum with cdr_track 0 and 1, 0 for an invalid slicer block
+    int pd_sums[2];  // pd_sum with cdr_scale 0 and 1, 0 for an invalid slicer block
     int pd_in;  // the one selected at the loop filter input
 
     function new(int lanes);
@@ -1170,6 +1170,7 @@ package stg_ref_pkg;
     logic [LEVEL_HOLD_W-1:0] level_hold;
     logic [VGA_W-1:0] vga_cycle;  // vga_code in the cycle the step ends
     logic [VGA_W-1:0] vga_last;  // and in the cycle before
+    bit lock_fell;  // on the edge before
 
     // The block at the loop filter input in the cycle before, as the loop filter takes it
     bit front_taken;
@@ -1177,7 +1178,7 @@ package stg_ref_pkg;
     int front_closed;
     bit front_late;  // slips after masking
     bit front_early;
-    bit front_track;
+    bit front_service;
     longint front_ramp;
     set_t front_set;
     bit front_tag;
@@ -1219,7 +1220,8 @@ package stg_ref_pkg;
     // Sequencer and the inputs it drives, as seen on the cycle they are used
     stg_ref_seq seq;
     bit cdr_hold;
-    bit cdr_track;
+    bit cdr_scale;
+    bit cdr_service;
     bit agc_run;
     bit agc_track;
     bit agc_fast;
@@ -1243,7 +1245,8 @@ package stg_ref_pkg;
       idle = new(LANES);
       strict_epoch = 1'b1;
       cdr_hold = 1'b0;
-      cdr_track = 1'b0;
+      cdr_scale = 1'b0;
+      cdr_service = 1'b0;
       agc_run = 1'b1;
       agc_track = 1'b0;
       agc_fast = 1'b0;
@@ -1278,12 +1281,13 @@ package stg_ref_pkg;
       level_hold = '0;
       vga_cycle = agc.vga_code;
       vga_last = agc.vga_code;
+      lock_fell = 1'b0;
       front_taken = 1'b0;
       front_pd_in = 0;
       front_closed = 0;
       front_late = 1'b0;
       front_early = 1'b0;
-      front_track = 1'b0;
+      front_service = 1'b0;
       front_ramp = 0;
       front_set = sets[0];
       front_tag = 1'b0;
@@ -1589,7 +1593,7 @@ package stg_ref_pkg;
       freq = int'(loop.freq);
       exp_pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
       loop = loop_step(loop, (front_ramp != 0) ? 0 : front_pd_in, front_ramp, front_late,
-                       front_early, front_set, front_track);
+                       front_early, front_set, front_service);
 
       // Judging cycle, with f after the edge before
       was_locked = lock.lock;
@@ -1605,7 +1609,7 @@ package stg_ref_pkg;
         judged.push_back(report);
         if (judged.size() > JUDGED_HISTORY) void'(judged.pop_front());
         if (!ramp.on && escape_wanted(judge_window, judge_set)) begin
-          if (escape_held(cdr_track, was_locked, level_hold)) ramps_held++;
+          if (escape_held(cdr_service, was_locked, level_hold)) ramps_held++;
           else start_ramp = 1'b1;
         end
         start_tag = judge_window.tag;
@@ -1613,10 +1617,6 @@ package stg_ref_pkg;
       if (lock.lock && !was_locked) lock_rises++;
       if (!lock.lock && was_locked) lock_falls++;
       if (lock.lock != was_locked) last_lock_change = index;
-
-      // Level hold, against vga_code one edge before and on the fall of lock
-      level_hold = level_hold_step(level_hold, vga_cycle != vga_last, was_locked && !lock.lock);
-      vga_last = vga_cycle;
 
       // Lock window accumulation
       judge_due = 1'b0;
@@ -1632,7 +1632,14 @@ package stg_ref_pkg;
       // Loop filter input
       block = get(number);
       set = set_of(block);
-      block.pd_in = block.pd_sums[cdr_track];
+      block.pd_in = block.pd_sums[cdr_scale];
+
+      // Level hold, on the edge after a change of vga_code or a fall of lock
+      level_hold = level_hold_step(level_hold, vga_cycle != vga_last || lock_fell,
+                                   int'(set.ctrl.agc_window));
+      vga_last = vga_cycle;
+      lock_fell = was_locked && !lock.lock;
+
       taken = block.slicer_valid && !cdr_hold;
       pd_in = taken ? block.pd_in : 0;
       closed = closed_count(block.slicer_err, int'(set.ctrl.eye_thr));
@@ -1667,7 +1674,7 @@ package stg_ref_pkg;
       front_closed = closed;
       front_late = late;
       front_early = early;
-      front_track = cdr_track;
+      front_service = cdr_service;
       front_ramp = ramp_value;
       front_set = set;
       front_tag = block.tag;
@@ -1753,7 +1760,8 @@ package stg_ref_pkg;
       agc_fast = seq.agc_fast();
       adapt_run = seq.adapt_run();
       cdr_hold = seq.cdr_hold();
-      cdr_track = seq.cdr_track();
+      cdr_scale = seq.cdr_scale();
+      cdr_service = seq.cdr_service();
       vga_cycle = agc.vga_code;
       seq.step(index, agc.signal_detect, lock.lock, sets[work_tag].ctrl, pending);
       if (flip) apply_flip();
@@ -1786,8 +1794,8 @@ package stg_ref_pkg;
         stage_decode(number - SLICER_READ);
       end
 
-      // Adaptation writes after every read of this edge
-      run_history[number] = adapt_run;
+      // Adaptation writes after every read of this edge. In service it holds with the level hold.
+      run_history[number] = adapt_run && !(cdr_service && level_hold != 0);
       stage_adapt(number - ADAPT_AT, flip);
 
       // Loops and outputs

@@ -13,14 +13,14 @@ module stg_ref_selftest;
 
   // With both sums the errors an exact scale of linear references leave -(g-1)*lambda*beta*
   // a_{k-2}*(a_k + beta*a_{k-1}) a lane, uncorrelated between lanes with a variance of
-  // 25*((g-1)*lambda*beta)^2 * (1 + beta^2). The first sum alone (SR with cdr_track 0) leaves
+  // 25*((g-1)*lambda*beta)^2 * (1 + beta^2). The first sum alone (SR with cdr_scale 0) leaves
   // (g-1)*lambda*beta*(a_{k-1}^2 - a_{k-2}*a_k) a lane, with a mean of 5*(g-1)*lambda*beta and a
   // variance of 41*((g-1)*lambda*beta)^2. The bounds are five standard deviations of the mean
   // of 200 blocks of 158 terms: LR (g-1)*lambda*beta = 3 and beta = 1/2 give 14.9, SR tap 20
   // at |g-1| = 1 gives 28.5 about a mean of 3,950 with the first sum and 22.5 about 0 with both.
   localparam longint PD_TOL_LR = 75;
   localparam longint PD_TOL_SR = 143;
-  localparam longint PD_TOL_SR_TRACK = 113;
+  localparam longint PD_TOL_SR_SCALE = 113;
 
   // At +1.9 dB the mask leaves a mean of 158 * 27/64 = 66.7 and a standard deviation of 10.4 for
   // the mean, both by enumeration of the kept patterns. Without the mask every railed lane, an
@@ -124,7 +124,7 @@ module stg_ref_selftest;
     // A pattern block against the same run without it: theta first differs after edge n + L - 2
     // and pi_code after edge n + L - 1. The background moves the loop too, so only the
     // difference of the two runs carries the latency. The sequencer stays in IDLE untrained, so
-    // cdr_track is 0.
+    // cdr_scale is 0.
     function string run_loop_timing();
       stg_ref_model #(LANES, VARIANT) quiet;
       int pattern[];
@@ -260,11 +260,18 @@ module stg_ref_selftest;
       return "";
     endfunction
 
+    // The sequencer as a finished bring-up leaves it, so that cdr_scale and cdr_service are 1
+    function void enter_track();
+      model.seq.state = SEQ_TRACK;
+      model.seq.done = 1'b1;
+      model.seq.trained = 1'b1;
+    endfunction
+
     // Symbols at 9/8 of references with a tap of 20, so that the two detector sums differ.
-    // cdr_track is 1 from the cycle that ends with edge track_edge, and every edge changes F by
+    // cdr_scale is 1 from the cycle that ends with edge scale_edge, and every edge changes F by
     // pd_in << (31 - ki) of the block at the loop filter input on the cycle before, which is
-    // the second sum in LR and, from block track_edge - L + 3 on, in SR.
-    function string run_detector_track(longint track_edge);
+    // the second sum in LR and, from block scale_edge - L + 3 on, in SR.
+    function string run_detector_scale(longint scale_edge);
       int levels[4] = '{-48, -16, 16, 48};
       coef_grp_t coef;
       int previous;
@@ -279,7 +286,7 @@ module stg_ref_selftest;
       previous = 0;
       differ_before = 0;
       differ_after = 0;
-      for (longint number = 0; number <= track_edge + 40; number++) begin
+      for (longint number = 0; number <= scale_edge + 40; number++) begin
         int adc[];
         longint integrator;
         longint loop_block;
@@ -292,14 +299,14 @@ module stg_ref_selftest;
           previous = sym;
         end
 
-        // A trained flag set by hand in IDLE raises cdr_track and no other sequencer output
-        if (number == track_edge) model.seq.trained = 1'b1;
+        // A trained flag set by hand in IDLE raises cdr_scale and no other sequencer output
+        if (number == scale_edge) model.seq.trained = 1'b1;
         integrator = longint'(model.loop.integrator);
         model.step(pack(adc), 5'(number), 1'b1, 1'b0);
         if (model.errors.size() != 0) return model.errors[0];
-        if (model.cdr_track != (number >= track_edge)) begin
-          return $sformatf("cdr_track %0d on the cycle that ends with edge %0d", model.cdr_track,
-                           number);
+        if (model.cdr_scale != (number >= scale_edge) || model.cdr_service) begin
+          return $sformatf("cdr_scale %0d and cdr_service %0d on the cycle ending with edge %0d",
+                           model.cdr_scale, model.cdr_service, number);
         end
 
         // The block whose pd_in F takes on this edge
@@ -315,9 +322,9 @@ module stg_ref_selftest;
                          model.set_of(block).coef, 1'b0);
           both = pd_sum(VARIANT_LR, block.slicer_sym, block.slicer_err, block.slicer_rail,
                         model.set_of(block).coef, 1'b0);
-          second = VARIANT == VARIANT_LR || loop_block + LOOP_LATENCY - 3 >= track_edge;
-          if (first != both && loop_block + LOOP_LATENCY - 3 >= track_edge) differ_after++;
-          if (first != both && loop_block + LOOP_LATENCY - 3 < track_edge) differ_before++;
+          second = VARIANT == VARIANT_LR || loop_block + LOOP_LATENCY - 3 >= scale_edge;
+          if (first != both && loop_block + LOOP_LATENCY - 3 >= scale_edge) differ_after++;
+          if (first != both && loop_block + LOOP_LATENCY - 3 < scale_edge) differ_before++;
           expected = longint'(second ? both : first) <<< (31 - int'(model.set_of(block).gear.ki));
         end
         if (longint'(model.loop.integrator) - integrator != expected) begin
@@ -334,10 +341,11 @@ module stg_ref_selftest;
     // Blocks with every error at 4, whose first sum is 4 * (a(d_1) - a(d_{LANES-1})) with h = 0:
     // late blocks (-24) up to block 19, four closed blocks at y = 32 (e = 16 > eye_thr 8), then
     // early blocks (+24). The eye closes on block 23 and opens on block 30, and block 31 gives
-    // the open run its entry side, so a late slip is classified on it. cdr_track is 1 from the
-    // cycle that ends with edge track_edge (-1 for never). aid is the change of F on edge
+    // the open run its entry side, so a late slip is classified on it. The sequencer is in
+    // TRACK, and cdr_service 1, from the cycle that ends with edge service_edge (-1 for never).
+    // One-cycle AGC windows raise signal detect after edge 3. aid is the change of F on edge
     // slip_block + L - 2 beyond pd_in << 10.
-    function string run_slip(longint track_edge, output longint slip_block, output longint aid);
+    function string run_slip(longint service_edge, output longint slip_block, output longint aid);
       localparam longint CLOSED_FIRST = 20;
       int levels[4] = '{-48, -16, 16, 48};
       for (int tag = 0; tag < 2; tag++) begin
@@ -345,6 +353,7 @@ module stg_ref_selftest;
         model.sets[tag].coef.level[level] = LEVEL_W'(levels[level]);
         model.sets[tag].coef.feedback = '0;
         model.sets[tag].ctrl.eye_thr = 8'd8;
+        model.sets[tag].ctrl.agc_window = 4'd0;
       end
       slip_block = -1;
       aid = 0;
@@ -362,10 +371,14 @@ module stg_ref_selftest;
           adc[lane] = levels[sym] + 4;
           if (number >= CLOSED_FIRST && number < CLOSED_FIRST + 4) adc[lane] = 32;
         end
-        if (number == track_edge) model.seq.trained = 1'b1;
+        if (number == service_edge) enter_track();
         integrator = longint'(model.loop.integrator);
         model.step(pack(adc), 5'(number), 1'b1, 1'b0);
         if (model.errors.size() != 0) return model.errors[0];
+        if (model.cdr_service != (service_edge >= 0 && number >= service_edge)) begin
+          return $sformatf("cdr_service %0d on the cycle that ends with edge %0d",
+                           model.cdr_service, number);
+        end
         if (slip_block < 0 && model.slip_count != 0) slip_block = model.last_slip_index;
         if (slip_block >= 0 && number == slip_block + LOOP_LATENCY - 2) begin
           aid = longint'(model.loop.integrator) - integrator -
@@ -383,11 +396,18 @@ module stg_ref_selftest;
     endfunction
 
     // One-block lock windows on a closed eye (eye_thr 0, every error above it) at a constant 40,
-    // so that every window judged wants a ramp. The ungated AGC at target 40 steps down once on
-    // block 0 at 44, so vga_code moves after edge 3. load_edge and ramp_edge are the edges
-    // after which the level hold first reads CDR_LEVEL_HOLD and the first ramp has started.
-    function string run_hold_gain(bit track, output longint load_edge, output longint ramp_edge,
-                                  output longint held);
+    // so that every window judged wants a ramp. The ungated AGC at target 40 with one-cycle
+    // windows steps down once on block 0 at 44, so vga_code moves after edge 3, and a hold of
+    // 2^(0 + 4) = 16 cycles follows. With service the sequencer is in TRACK from the cycle that
+    // ends with edge 10, and otherwise in IDLE trained (cdr_scale 1, cdr_service 0). With adapt
+    // adaptation runs, and written counts the writes from blocks whose adapt_run cycle ends with
+    // an edge in the range held of 10 to 20 and in the 20 edges after it. load_edge is the
+    // first edge after which the hold count is above 0, load its value then, and ramp_edge the
+    // edge on which the first ramp starts.
+    function string run_hold_gain(bit service, bit adapt, output longint load_edge,
+                                  output longint load, output longint ramp_edge,
+                                  output longint held, output int written[2]);
+      localparam int RUN_EDGE = int'(LAT_IN + LAT_TRIM + lat_ffe(VARIANT, LANES) + LAT_SLICER);
       int level[];
       level = new[LANES];
       for (int tag = 0; tag < 2; tag++) begin
@@ -399,29 +419,47 @@ module stg_ref_selftest;
         model.sets[tag].ctrl.agc_window = 4'd0;
         model.sets[tag].ctrl.agc_target = 8'd40;
         model.sets[tag].ctrl.agc_deadband = 8'd0;
+        model.sets[tag].ctrl.adapt_freeze = !adapt;
       end
-      model.seq.trained = track;
+      model.adapt_logging = 1'b1;
+      model.seq.trained = !service;
       load_edge = -1;
+      load = 0;
       ramp_edge = -1;
-      for (longint number = 0; number <= 600; number++) begin
+      for (longint number = 0; number <= 100; number++) begin
         for (int lane = 0; lane < LANES; lane++) level[lane] = (number == 0) ? 44 : 40;
+        if (service && number == 10) enter_track();
         model.step(pack(level), 5'(0), 1'b1, 1'b0);
         if (model.errors.size() != 0) return model.errors[0];
         if (model.exp_vga_code != ((number >= 3) ? VGA_RESET - 1 : VGA_RESET)) begin
           return $sformatf("vga_code %0d after edge %0d", model.exp_vga_code, number);
         end
-        if (load_edge < 0 && model.level_hold == REF_LEVEL_HOLD) load_edge = number;
+        if (load_edge < 0 && model.level_hold != 0) begin
+          load_edge = number;
+          load = longint'(model.level_hold);
+        end
         if (ramp_edge < 0 && model.ramps != 0) ramp_edge = number;
       end
       held = model.ramps_held;
+      written = '{0, 0};
+      foreach (model.adapt_log[i]) begin
+        longint run_edge;
+        run_edge = model.adapt_log[i].block + RUN_EDGE;
+        if (model.adapt_log[i].outcome != ADAPT_WRITTEN) continue;
+        if (run_edge >= 10 && run_edge <= 20) written[0]++;
+        if (run_edge > 20 && run_edge <= 40) written[1]++;
+      end
       return "";
     endfunction
 
-    // One-block lock windows at the third reference, so the eye is open and lock rises, then
-    // from block 40 on at one below the midpoint of the two upper references, which closes
-    // it. The window of block 40 ends lock on edge 40 + L - 1 and every window from it on
-    // wants a ramp. The AGC is off, so only the fall of lock loads the level hold.
-    function string run_hold_lock(bit track, output longint fall_edge, output longint load_edge,
+    // Two-block lock windows at the third reference, so the eye is open and lock rises, then
+    // from block 40 on at one below the midpoint of the two upper references, which closes it
+    // and ends lock. Every window from the one that ends lock wants a ramp. The AGC is off, so
+    // only the fall of lock loads the level hold, with agc_window 2 to 2^(2 + 4) = 64 cycles.
+    // With service the sequencer is in TRACK from the cycle that ends with edge 10, and goes to
+    // REACQUIRE on the fall of lock.
+    function string run_hold_lock(bit service, output longint fall_edge,
+                                  output longint load_edge, output longint load,
                                   output longint ramp_edge, output longint held);
       localparam longint CLOSED_FIRST = 40;
       int level[];
@@ -429,93 +467,118 @@ module stg_ref_selftest;
       int closed_level;
       level = new[LANES];
       for (int tag = 0; tag < 2; tag++) begin
-        model.sets[tag].ctrl.lock_window = 4'd0;
+        model.sets[tag].ctrl.lock_window = 4'd1;
+        model.sets[tag].ctrl.agc_window = 4'd2;
         model.sets[tag].coef.feedback = '0;
       end
       open_level = int'($signed(model.sets[0].coef.level[2]));
       closed_level = (open_level + int'($signed(model.sets[0].coef.level[3]))) / 2 - 1;
-      model.seq.trained = track;
+      model.seq.trained = !service;
       fall_edge = -1;
       load_edge = -1;
+      load = 0;
       ramp_edge = -1;
-      for (longint number = 0; number <= 600; number++) begin
+      for (longint number = 0; number <= 200; number++) begin
         for (int lane = 0; lane < LANES; lane++)
         level[lane] = (number < CLOSED_FIRST) ? open_level : closed_level;
+        if (service && number == 10) enter_track();
         model.step(pack(level), 5'(0), 1'b1, 1'b0);
         if (model.errors.size() != 0) return model.errors[0];
         if (fall_edge < 0 && model.lock_falls != 0) fall_edge = number;
-        if (load_edge < 0 && model.level_hold == REF_LEVEL_HOLD) load_edge = number;
+        if (load_edge < 0 && model.level_hold != 0) begin
+          load_edge = number;
+          load = longint'(model.level_hold);
+        end
         if (ramp_edge < 0 && model.ramps != 0) ramp_edge = number;
       end
       if (model.lock_rises != 1 || model.lock_falls != 1) begin
         return $sformatf("lock rose %0d and fell %0d times", model.lock_rises, model.lock_falls);
       end
-      if (fall_edge != CLOSED_FIRST + LOOP_LATENCY - 1) begin
+      if (fall_edge < CLOSED_FIRST + LOOP_LATENCY - 1 || fall_edge > CLOSED_FIRST + LOOP_LATENCY)
+      begin
         return $sformatf("lock fell on edge %0d", fall_edge);
+      end
+      if (service && (model.seq.state != SEQ_REACQUIRE || !model.cdr_service)) begin
+        return $sformatf("%s with cdr_service %0d after the fall of lock", model.seq.state.name(),
+                         model.cdr_service);
       end
       held = model.ramps_held;
       return "";
     endfunction
 
-    // The slip on block 31 steps F by -(faid_step << 21) unless cdr_track is 1 on the cycle the
-    // block is at the loop filter input, which ends with edge 31 + L - 3
+    // The slip on block 31 steps F by -(faid_step << 21) unless cdr_service is 1 on the cycle
+    // the block is at the loop filter input, which ends with edge 31 + L - 3
     function string check_slip_aid();
       localparam longint SLIP_BLOCK = 31;
-      longint track_edges[3];
-      track_edges = '{-1, SLIP_BLOCK + LOOP_LATENCY - 3, SLIP_BLOCK + LOOP_LATENCY - 2};
-      foreach (track_edges[run]) begin
+      longint service_edges[3];
+      service_edges = '{-1, SLIP_BLOCK + LOOP_LATENCY - 3, SLIP_BLOCK + LOOP_LATENCY - 2};
+      foreach (service_edges[run]) begin
         stg_ref_scenario #(LANES, VARIANT) scenario;
         longint slip_block;
         longint aid;
         longint expected;
         string reason;
         scenario = new();
-        reason = scenario.run_slip(track_edges[run], slip_block, aid);
-        if (reason != "") return $sformatf("cdr_track from edge %0d: %s", track_edges[run], reason);
+        reason = scenario.run_slip(service_edges[run], slip_block, aid);
+        if (reason != "") begin
+          return $sformatf("cdr_service from edge %0d: %s", service_edges[run], reason);
+        end
         if (slip_block != SLIP_BLOCK) begin
-          return $sformatf("cdr_track from edge %0d: slip on block %0d", track_edges[run],
+          return $sformatf("cdr_service from edge %0d: slip on block %0d", service_edges[run],
                            slip_block);
         end
         expected = (run == 1) ? 0 : -(longint'(gear_acq_default().faid_step) <<< 21);
         if (aid != expected) begin
-          return $sformatf("cdr_track from edge %0d: aid %0d, expected %0d", track_edges[run], aid,
-                           expected);
+          return $sformatf("cdr_service from edge %0d: aid %0d, expected %0d", service_edges[run],
+                           aid, expected);
         end
       end
       return "";
     endfunction
 
-    // The gain step moves vga_code after edge 3, so the hold loads on edge 4 and reads 0 again
-    // on the cycle that ends with edge 517. The fall of lock loads it on its own edge, so the
-    // first window judged with the count at 0 ends on the edge 513 after it. Without cdr_track
-    // the first window judged starts the ramp.
+    // The gain step moves vga_code after edge 3, so the hold loads 16 on edge 4 and reads 0
+    // again on the cycle that ends with edge 21. Lock falls on edge F, the hold loads 64 on
+    // edge F + 1, and the two-block windows judged on the cycles that end with edges F + 2 to
+    // F + 64 see it above 0, so the first ramp starts on edge F + 66. Without cdr_service the
+    // first window judged starts the ramp. Adaptation writes nothing from a block whose
+    // adapt_run cycle has cdr_service 1 and the count above 0.
     function string check_level_hold();
       longint first_judged;
       first_judged = longint'(ffe_span(VARIANT, LANES)) + LOOP_LATENCY;
-      for (int track = 0; track < 2; track++) begin
+      for (int service = 0; service < 2; service++) begin
         stg_ref_scenario #(LANES, VARIANT) gain;
+        stg_ref_scenario #(LANES, VARIANT) adapt;
         stg_ref_scenario #(LANES, VARIANT) lock;
         longint fall_edge;
         longint load_edge;
+        longint load;
         longint ramp_edge;
         longint held;
+        int written[2];
         string reason;
         gain = new();
-        reason = gain.run_hold_gain(track == 1, load_edge, ramp_edge, held);
-        if (reason != "") return $sformatf("gain step, cdr_track %0d: %s", track, reason);
-        if (load_edge != 4 || ramp_edge != (track ? 517 : first_judged) ||
-            held != (track ? 517 - first_judged : 0)) begin
-          return $sformatf(
-              "gain step, cdr_track %0d: hold loaded on edge %0d, ramp on edge %0d, %0d held",
-              track, load_edge, ramp_edge, held);
+        reason = gain.run_hold_gain(service == 1, 1'b0, load_edge, load, ramp_edge, held, written);
+        if (reason != "") return $sformatf("gain step, cdr_service %0d: %s", service, reason);
+        if (load_edge != 4 || load != 16 || ramp_edge != (service ? 21 : first_judged) ||
+            held != (service ? 21 - first_judged : 0)) begin
+          return $sformatf("gain step, cdr_service %0d: hold of %0d loaded on edge %0d, %s",
+                           service, load, load_edge,
+                           $sformatf("ramp on edge %0d, %0d held", ramp_edge, held));
+        end
+        adapt = new();
+        reason = adapt.run_hold_gain(service == 1, 1'b1, load_edge, load, ramp_edge, held, written);
+        if (reason != "") return $sformatf("adaptation, cdr_service %0d: %s", service, reason);
+        if ((service ? written[0] != 0 : written[0] == 0) || written[1] == 0) begin
+          return $sformatf("adaptation, cdr_service %0d: %0d writes inside the hold, %0d after",
+                           service, written[0], written[1]);
         end
         lock = new();
-        reason = lock.run_hold_lock(track == 1, fall_edge, load_edge, ramp_edge, held);
-        if (reason != "") return $sformatf("fall of lock, cdr_track %0d: %s", track, reason);
-        if (load_edge != fall_edge || ramp_edge != fall_edge + (track ? 513 : 0) ||
-            held != (track ? 513 : 0)) begin
-          return $sformatf("lock fell on edge %0d, cdr_track %0d: hold loaded on edge %0d, %s",
-                           fall_edge, track, load_edge,
+        reason = lock.run_hold_lock(service == 1, fall_edge, load_edge, load, ramp_edge, held);
+        if (reason != "") return $sformatf("fall of lock, cdr_service %0d: %s", service, reason);
+        if (load_edge != fall_edge + 1 || load != 64 ||
+            ramp_edge != fall_edge + (service ? 66 : 0) || held != (service ? 33 : 0)) begin
+          return $sformatf("lock fell on edge %0d, cdr_service %0d: hold of %0d on edge %0d, %s",
+                           fall_edge, service, load, load_edge,
                            $sformatf("ramp on edge %0d, %0d held", ramp_edge, held));
         end
       end
@@ -672,7 +735,7 @@ module stg_ref_selftest;
   endtask
 
   // Errors of numerator / denominator times the branch references of random blocks
-  task automatic pd_scale_case(string name, variant_e variant, bit track, coef_grp_t coef,
+  task automatic pd_scale_case(string name, variant_e variant, bit scale, coef_grp_t coef,
                                int numerator, int denominator, int tolerance);
     int sym[];
     int err[];
@@ -704,18 +767,18 @@ module stg_ref_selftest;
         previous = sym[k];
       end
       expect_equal($sformatf("%s block %0d errors an exact scale", name, block), exact, 1);
-      total += pd_sum(variant, sym, err, rail, coef, track);
+      total += pd_sum(variant, sym, err, rail, coef, scale);
       first_total += pd_sum(VARIANT_LR, sym, err, rail, no_feedback, 1'b0);
     end
 
     // Mean of the first sum, 5 * (g - 1) * lambda * beta a lane
     first_expected = 5 * longint'(numerator) * $signed(coef.level[2]) * $signed(coef.feedback) *
         (PD_SCALE_LANES - PD_FIRST) / (longint'(denominator) << FB_FRAC);
-    centre = (variant == VARIANT_LR || track) ? 0 : first_expected;
+    centre = (variant == VARIANT_LR || scale) ? 0 : first_expected;
     expect_equal($sformatf("%s mean pd_sum within %0d of %0d", name, tolerance, centre),
                  abs_value(total - centre * PD_SCALE_BLOCKS) <= longint'(tolerance) *
                  PD_SCALE_BLOCKS, 1);
-    if (variant == VARIANT_LR || track) begin
+    if (variant == VARIANT_LR || scale) begin
       expect_equal($sformatf("%s mean of the first sum within 1/8 of %0d", name, first_expected),
                    8 * abs_value(first_total - first_expected * PD_SCALE_BLOCKS) <=
                    abs_value(first_expected) * PD_SCALE_BLOCKS, 1);
@@ -801,36 +864,36 @@ module stg_ref_selftest;
     coef.feedback = FB_W'(20);
     pd_scale_case("SR tap 20, g - 1 = -1", VARIANT_SR, 1'b0, coef, -1, 1, PD_TOL_SR);
     pd_scale_case("SR tap 20, g - 1 = 1", VARIANT_SR, 1'b0, coef, 1, 1, PD_TOL_SR);
-    pd_scale_case("SR tap 20, g - 1 = -1, tracking", VARIANT_SR, 1'b1, coef, -1, 1,
-                  PD_TOL_SR_TRACK);
-    pd_scale_case("SR tap 20, g - 1 = 1, tracking", VARIANT_SR, 1'b1, coef, 1, 1,
-                  PD_TOL_SR_TRACK);
+    pd_scale_case("SR tap 20, g - 1 = -1, scaled", VARIANT_SR, 1'b1, coef, -1, 1,
+                  PD_TOL_SR_SCALE);
+    pd_scale_case("SR tap 20, g - 1 = 1, scaled", VARIANT_SR, 1'b1, coef, 1, 1,
+                  PD_TOL_SR_SCALE);
     pd_rail_case();
 
     // Four lanes. pd_2 = -13, pd_3 = -11, g_2 = 21, g_3 = -2, and (45 * 19 + 64) >>> 7 = 7.
     // A tap of -45 gives (-855 + 64) >>> 7 = -7. SR keeps the first sum at every tap while
-    // cdr_track is 0 and takes the second as LR does once it is 1.
+    // cdr_scale is 0 and takes the second as LR does once it is 1.
     coef.feedback = FB_W'(45);
     expect_equal("four lanes, LR h 45", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b0), -31);
-    expect_equal("four lanes, LR h 45, tracking", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b1),
+    expect_equal("four lanes, LR h 45, scaled", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b1),
                  -31);
     expect_equal("four lanes, SR h 45", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b0), -24);
-    expect_equal("four lanes, SR h 45, tracking", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1),
+    expect_equal("four lanes, SR h 45, scaled", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1),
                  -31);
     coef.feedback = FB_W'(-45);
     expect_equal("four lanes, LR h -45", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b0), -17);
     expect_equal("four lanes, SR h -45", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b0), -24);
-    expect_equal("four lanes, SR h -45, tracking",
+    expect_equal("four lanes, SR h -45, scaled",
                  pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1), -17);
     coef.feedback = '0;
     expect_equal("four lanes, LR h 0", pd_sum(VARIANT_LR, sym, err, rail, coef, 1'b0), -24);
-    expect_equal("four lanes, SR h 0, tracking", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1),
+    expect_equal("four lanes, SR h 0, scaled", pd_sum(VARIANT_SR, sym, err, rail, coef, 1'b1),
                  -24);
 
     // Six lanes with lane 2 at the rail, so k = 2 and 3 drop. pd_4 = 2, pd_5 = 44, g_4 = 10,
     // g_5 = 8, and (64 * 18 + 64) >>> 7 = 9. Without the mask pd_2 = 49, pd_3 = -13, g_2 = -2,
     // g_3 = 129, and the sum is 82 - ((64 * 145 + 64) >>> 7) = 9. SR gives the first sums, 46
-    // and 82, while cdr_track is 0.
+    // and 82, while cdr_scale is 0.
     coef = set_default(VARIANT_LR).coef;
     slicer_block(y, coef, 0, railed_sym, railed_err, railed_flag, railed);
     for (int k = 0; k < y.size(); k++) begin
@@ -846,9 +909,9 @@ module stg_ref_selftest;
                  pd_sum(VARIANT_SR, railed_sym, railed_err, railed, coef, 1'b0), 46);
     expect_equal("six lanes, no mask, SR h 64",
                  pd_sum(VARIANT_SR, railed_sym, railed_err, no_rail, coef, 1'b0), 82);
-    expect_equal("six lanes, lane 2 railed, SR h 64, tracking",
+    expect_equal("six lanes, lane 2 railed, SR h 64, scaled",
                  pd_sum(VARIANT_SR, railed_sym, railed_err, railed, coef, 1'b1), 37);
-    expect_equal("six lanes, no mask, SR h 64, tracking",
+    expect_equal("six lanes, no mask, SR h 64, scaled",
                  pd_sum(VARIANT_SR, railed_sym, railed_err, no_rail, coef, 1'b1), 9);
   endtask
 
@@ -933,15 +996,15 @@ module stg_ref_selftest;
     expect_equal("no aid in the tracking gear", next.freq, 94);
     set.gear.faid_en = 1'b1;
 
-    // With cdr_track 1 the acquisition gear keeps its slips from F: 3000 << 10 alone
+    // With cdr_service 1 the acquisition gear keeps its slips from F: 3000 << 10 alone
     next = loop_step(state, 3000, 0, 1'b1, 1'b0, set, 1'b1);
-    expect_equal("late slip while tracking, F", next.integrator, 3072000);
-    expect_equal("late slip while tracking, f", next.freq, 94);
+    expect_equal("late slip in service, F", next.integrator, 3072000);
+    expect_equal("late slip in service, f", next.freq, 94);
     next = loop_step(state, -3000, 0, 1'b0, 1'b1, set, 1'b1);
-    expect_equal("early slip while tracking, F", next.integrator, -3072000);
-    expect_equal("early slip while tracking, f", next.freq, -94);
+    expect_equal("early slip in service, F", next.integrator, -3072000);
+    expect_equal("early slip in service, f", next.freq, -94);
     next = loop_step(state, 3000, 0, 1'b0, 1'b0, set, 1'b1);
-    expect_equal("no slip while tracking, F", next.integrator, 3072000);
+    expect_equal("no slip in service, F", next.integrator, 3072000);
 
     // A slow integrator (ki 25) keeps a sum that a floored step would drop
     set.gear.ki = 5'd25;
@@ -1251,27 +1314,27 @@ module stg_ref_selftest;
     ramp = ramp_step(state, 1'b1, set, 1'b1, 1'b0, next);
     expect_equal("mask counts down", next.mask, 31);
 
-    // Level hold count
+    // Level hold count of 16 cycle windows
     hold = '0;
-    hold = level_hold_step(hold, 1'b0, 1'b0);
+    hold = level_hold_step(hold, 1'b0, 6);
     expect_equal("level hold stays at 0", hold, 0);
-    hold = level_hold_step(hold, 1'b1, 1'b0);
-    expect_equal("gain change loads the level hold", hold, 512);
-    hold = level_hold_step(hold, 1'b0, 1'b0);
-    expect_equal("level hold counts down", hold, 511);
-    hold = level_hold_step(hold, 1'b0, 1'b1);
-    expect_equal("fall of lock loads the level hold", hold, 512);
-    hold = level_hold_step(hold, 1'b1, 1'b1);
-    expect_equal("both load the level hold once", hold, 512);
-    hold = 10'd1;
-    hold = level_hold_step(hold, 1'b0, 1'b0);
+    hold = level_hold_step(hold, 1'b1, 6);
+    expect_equal("level hold at agc_window 6", hold, 1024);
+    hold = level_hold_step(hold, 1'b0, 6);
+    expect_equal("level hold counts down", hold, 1023);
+    hold = level_hold_step(hold, 1'b1, 0);
+    expect_equal("level hold at agc_window 0", hold, 16);
+    hold = level_hold_step(hold, 1'b1, 15);
+    expect_equal("level hold at agc_window 15", hold, 524288);
+    hold = 20'd1;
+    hold = level_hold_step(hold, 1'b0, 6);
     expect_equal("level hold reaches 0", hold, 0);
 
-    // The hold and lock stop a ramp only while tracking
-    expect_equal("tracking, in lock", escape_held(1'b1, 1'b1, '0), 1);
-    expect_equal("tracking, count 1", escape_held(1'b1, 1'b0, 10'd1), 1);
-    expect_equal("tracking, count 0, no lock", escape_held(1'b1, 1'b0, '0), 0);
-    expect_equal("not tracking, in lock, count 512", escape_held(1'b0, 1'b1, 10'd512), 0);
+    // The hold and lock stop a ramp only in service
+    expect_equal("in service, in lock", escape_held(1'b1, 1'b1, '0), 1);
+    expect_equal("in service, count 1", escape_held(1'b1, 1'b0, 20'd1), 1);
+    expect_equal("in service, count 0, no lock", escape_held(1'b1, 1'b0, '0), 0);
+    expect_equal("out of service, in lock, count 1024", escape_held(1'b0, 1'b1, 20'd1024), 0);
   endtask
 
   task automatic test_agc_hand();
@@ -1645,7 +1708,8 @@ module stg_ref_selftest;
     bit agc_track_at[longint];
     bit agc_fast_at[longint];
     bit adapt_run_at[longint];
-    bit cdr_track_at[longint];
+    bit cdr_scale_at[longint];
+    bit cdr_service_at[longint];
 
     function new(int t_track);
       seq = new(VARIANT_SR);
@@ -1673,7 +1737,8 @@ module stg_ref_selftest;
         agc_track_at[at] = seq.agc_track();
         agc_fast_at[at] = seq.agc_fast();
         adapt_run_at[at] = seq.adapt_run();
-        cdr_track_at[at] = seq.cdr_track();
+        cdr_scale_at[at] = seq.cdr_scale();
+        cdr_service_at[at] = seq.cdr_service();
         seq.step(at, signal, lock, ctrl, 1'b0);
         if (seq.owns_flip(at) && at >= seq.raised_edge + 2) seq.flip_at = at;
         at++;
@@ -1747,25 +1812,32 @@ module stg_ref_selftest;
   // Outputs of the cycle that ends with edge at, as the sequencer drives them
   task automatic expect_outputs(string what, stg_seq_driver driver, longint at,
                                 seq_state_e state, bit agc_run, bit agc_track, bit agc_fast,
-                                bit adapt_run, bit cdr_track);
+                                bit adapt_run, bit cdr_scale, bit cdr_service);
     expect_equal({what, ": state"}, driver.state_at[at], state);
     expect_equal({what, ": agc_run"}, driver.agc_run_at[at], agc_run);
     expect_equal({what, ": agc_track"}, driver.agc_track_at[at], agc_track);
     expect_equal({what, ": agc_fast"}, driver.agc_fast_at[at], agc_fast);
     expect_equal({what, ": adapt_run"}, driver.adapt_run_at[at], adapt_run);
-    expect_equal({what, ": cdr_track"}, driver.cdr_track_at[at], cdr_track);
+    expect_equal({what, ": cdr_scale"}, driver.cdr_scale_at[at], cdr_scale);
+    expect_equal({what, ": cdr_service"}, driver.cdr_service_at[at], cdr_service);
   endtask
 
-  // Edges in first .. last whose cycle had cdr_track at value
-  function automatic int count_track(stg_seq_driver driver, longint first, longint last,
-                                     bit value);
+  // Edges in first .. last whose cycle had cdr_scale, or cdr_service, at 1
+  function automatic int count_scale(stg_seq_driver driver, longint first, longint last);
     int count;
     count = 0;
-    for (longint at = first; at <= last; at++) if (driver.cdr_track_at[at] == value) count++;
+    for (longint at = first; at <= last; at++) count += driver.cdr_scale_at[at];
     return count;
   endfunction
 
-  task automatic test_seq_track_hand();
+  function automatic int count_service(stg_seq_driver driver, longint first, longint last);
+    int count;
+    count = 0;
+    for (longint at = first; at <= last; at++) count += driver.cdr_service_at[at];
+    return count;
+  endfunction
+
+  task automatic test_seq_service_hand();
     stg_seq_driver driver;
     longint entered;
     longint done_edge;
@@ -1773,56 +1845,61 @@ module stg_ref_selftest;
     longint fail_entered;
     longint track_entered;
 
-    // First bring-up: cdr_track from the first TRACK cycle, trained from the done edge
+    // First bring-up: both outputs from the first TRACK cycle, trained from the done edge
     driver = new(200);
     driver.step_to(400);
     entered = driver.seq.state_edges[SEQ_TRACK];
     done_edge = driver.seq.released_edge;
-    expect_equal("bring-up: no cdr_track before TRACK", count_track(driver, 0, entered, 1'b1), 0);
+    expect_equal("bring-up: no cdr_scale before TRACK", count_scale(driver, 0, entered), 0);
+    expect_equal("bring-up: no cdr_service before TRACK", count_service(driver, 0, entered), 0);
     expect_outputs("bring-up, last FFE cycle", driver, entered, SEQ_FFE, 1'b0, 1'b0, 1'b0, 1'b1,
-                   1'b0);
+                   1'b0, 1'b0);
     expect_outputs("bring-up, first TRACK cycle", driver, entered + 1, SEQ_TRACK, 1'b1, 1'b1, 1'b0,
-                   1'b1, 1'b1);
+                   1'b1, 1'b1, 1'b1);
     expect_equal("bring-up: trained", driver.seq.trained, 1);
 
-    // Loss of signal on the edge before the done edge: not trained, so cdr_track falls and
-    // AGC leads to ACQUIRE
+    // Loss of signal on the edge before the done edge: not trained, so both fall and the AGC
+    // state leads to ACQUIRE
     driver = new(200);
     driver.los_edge = done_edge - 1;
     driver.signal_edge = done_edge + 20;
     driver.step_to(done_edge + 40);
     expect_outputs("loss of signal before done, WAIT_SIGNAL", driver, done_edge,
-                   SEQ_WAIT_SIGNAL, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+                   SEQ_WAIT_SIGNAL, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
     expect_outputs("loss of signal before done, AGC", driver, done_edge + 21, SEQ_AGC, 1'b1, 1'b0,
-                   1'b1, 1'b0, 1'b0);
+                   1'b1, 1'b0, 1'b0, 1'b0);
     expect_outputs("loss of signal before done, ACQUIRE", driver,
                    driver.seq.state_edges[SEQ_ACQUIRE] + 1, SEQ_ACQUIRE, 1'b0, 1'b0, 1'b0, 1'b0,
-                   1'b0);
+                   1'b0, 1'b0);
     expect_equal("loss of signal before done: not trained", driver.seq.trained, 0);
 
-    // Loss of signal on the done edge: trained, so cdr_track holds through WAIT_SIGNAL and AGC
-    // into REACQUIRE and back to TRACK
+    // Loss of signal on the done edge: trained, so cdr_scale holds through WAIT_SIGNAL and AGC
+    // into REACQUIRE and back to TRACK, while cdr_service is 0 until TRACK
     driver = new(200);
     driver.los_edge = done_edge;
     driver.signal_edge = done_edge + 20;
     driver.step_to(done_edge + 200);
     expect_outputs("loss of signal on done, last TRACK cycle", driver, done_edge, SEQ_TRACK, 1'b1,
-                   1'b1, 1'b0, 1'b1, 1'b1);
+                   1'b1, 1'b0, 1'b1, 1'b1, 1'b1);
     expect_outputs("loss of signal on done, WAIT_SIGNAL", driver, done_edge + 1, SEQ_WAIT_SIGNAL,
-                   1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+                   1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
     expect_outputs("loss of signal on done, AGC", driver, done_edge + 21, SEQ_AGC, 1'b1, 1'b0, 1'b1,
-                   1'b0, 1'b1);
+                   1'b0, 1'b1, 1'b0);
     reacquire_entered = driver.seq.state_edges[SEQ_REACQUIRE];
     expect_equal("loss of signal on done: REACQUIRE after AGC", reacquire_entered,
                  done_edge + 20 + 9);
     expect_outputs("loss of signal on done, REACQUIRE", driver, reacquire_entered + 1,
-                   SEQ_REACQUIRE, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1);
+                   SEQ_REACQUIRE, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0);
     track_entered = driver.seq.state_edges[SEQ_TRACK];
     expect_equal("loss of signal on done: back in TRACK", driver.seq.state, SEQ_TRACK);
     expect_equal("loss of signal on done: TRACK after REACQUIRE", driver.seq.previous,
                  SEQ_REACQUIRE);
-    expect_equal("loss of signal on done: cdr_track throughout",
-                 count_track(driver, done_edge + 1, done_edge + 200, 1'b0), 0);
+    expect_equal("loss of signal on done: cdr_scale throughout",
+                 count_scale(driver, done_edge + 1, done_edge + 200), 200);
+    expect_equal("loss of signal on done: no cdr_service before TRACK",
+                 count_service(driver, done_edge + 1, track_entered), 0);
+    expect_outputs("loss of signal on done, TRACK again", driver, track_entered + 1, SEQ_TRACK,
+                   1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1);
 
     // Loss of lock in TRACK, REACQUIRE runs out to FAIL, and START clears trained
     driver = new(200);
@@ -1831,21 +1908,23 @@ module stg_ref_selftest;
     reacquire_entered = driver.seq.state_edges[SEQ_REACQUIRE];
     expect_equal("loss of lock: REACQUIRE entered", reacquire_entered, done_edge + 10);
     expect_outputs("loss of lock, REACQUIRE", driver, reacquire_entered + 1, SEQ_REACQUIRE, 1'b1,
-                   1'b1, 1'b0, 1'b0, 1'b1);
+                   1'b1, 1'b0, 1'b0, 1'b1, 1'b1);
     fail_entered = driver.seq.state_edges[SEQ_FAIL];
     expect_equal("loss of lock: FAIL after t_acq", fail_entered, reacquire_entered + 201);
+    expect_outputs("loss of lock, last REACQUIRE cycle", driver, fail_entered, SEQ_REACQUIRE, 1'b1,
+                   1'b1, 1'b0, 1'b0, 1'b1, 1'b1);
     expect_outputs("loss of lock, FAIL", driver, fail_entered + 1, SEQ_FAIL, 1'b1, 1'b0, 1'b0,
-                   1'b0, 1'b1);
+                   1'b0, 1'b1, 1'b0);
     driver.seq.start();
     driver.step_to(done_edge + 310);
     expect_equal("START from FAIL: taken", driver.seq.state_edges[SEQ_WAIT_SIGNAL],
                  done_edge + 301);
     expect_outputs("START from FAIL, its cycle", driver, done_edge + 301, SEQ_FAIL, 1'b1, 1'b0,
-                   1'b0, 1'b0, 1'b1);
+                   1'b0, 1'b0, 1'b1, 1'b0);
     expect_outputs("START from FAIL, WAIT_SIGNAL", driver, done_edge + 302, SEQ_WAIT_SIGNAL, 1'b0,
-                   1'b0, 1'b0, 1'b0, 1'b0);
-    expect_equal("START from FAIL: no cdr_track after it",
-                 count_track(driver, done_edge + 302, done_edge + 310, 1'b1), 0);
+                   1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("START from FAIL: no cdr_scale after it",
+                 count_scale(driver, done_edge + 302, done_edge + 310), 0);
   endtask
 
   // TOP-LEVEL MODEL SCENARIOS
@@ -1919,15 +1998,16 @@ module stg_ref_selftest;
     end
   endtask
 
-  // cdr_track in the clock recovery: the SR detector sum, the aid and the level hold
-  task automatic test_top_track();
+  // cdr_scale and cdr_service in the clock recovery: the SR detector sum, the aid, the level
+  // hold and the adaptation it holds
+  task automatic test_top_service();
     begin
       stg_ref_scenario #(32, VARIANT_SR) scenario = new();
-      top_check("SR 32 detector", scenario.run_detector_track(60));
+      top_check("SR 32 detector", scenario.run_detector_scale(60));
     end
     begin
       stg_ref_scenario #(16, VARIANT_LR) scenario = new();
-      top_check("LR 16 detector", scenario.run_detector_track(60));
+      top_check("LR 16 detector", scenario.run_detector_scale(60));
     end
     begin
       stg_ref_scenario #(16, VARIANT_SR) scenario = new();
@@ -1969,10 +2049,10 @@ module stg_ref_selftest;
       "mlse_tie": test_mlse_tie();
       "mlse_viterbi": test_mlse_viterbi();
       "seq_hand": test_seq_hand();
-      "seq_track_hand": test_seq_track_hand();
+      "seq_service_hand": test_seq_service_hand();
       "top_clean": test_top_clean();
       "top_timing": test_top_timing();
-      "top_track": test_top_track();
+      "top_service": test_top_service();
       default: failures.push_back($sformatf("unknown test %s", name));
     endcase
     if (failures.size() == earlier_failures && checks == 0) failures.push_back("no check ran");
@@ -2003,10 +2083,10 @@ module stg_ref_selftest;
           "mlse_tie",
           "mlse_viterbi",
           "seq_hand",
-          "seq_track_hand",
+          "seq_service_hand",
           "top_clean",
           "top_timing",
-          "top_track"
+          "top_service"
       };
     end
     foreach (names[i]) run(names[i]);

@@ -125,8 +125,13 @@ class stg_ref_seq;
     return state inside {SEQ_TRACK, SEQ_REACQUIRE};
   endfunction
 
-  function bit cdr_track();
+  function bit cdr_scale();
     return state inside {SEQ_TRACK, SEQ_REACQUIRE} || trained;
+  endfunction
+
+  // A REACQUIRE entered from the AGC state follows the line at another frequency
+  function bit cdr_service();
+    return state == SEQ_TRACK || (state == SEQ_REACQUIRE && previous == SEQ_TRACK);
   endfunction
 
   function bit agc_fast();
