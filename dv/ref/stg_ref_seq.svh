@@ -118,11 +118,20 @@ class stg_ref_seq;
   // OUTPUTS OF THE PRESENT STATE
 
   function bit agc_run();
-    return state inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_FAIL};
+    return state inside {SEQ_IDLE, SEQ_AGC, SEQ_TRACK, SEQ_REACQUIRE, SEQ_FAIL};
   endfunction
 
   function bit agc_track();
-    return state == SEQ_TRACK;
+    return state inside {SEQ_TRACK, SEQ_REACQUIRE};
+  endfunction
+
+  function bit cdr_scale();
+    return state inside {SEQ_TRACK, SEQ_REACQUIRE} || trained;
+  endfunction
+
+  // A REACQUIRE entered from the AGC state follows the line at another frequency
+  function bit cdr_service();
+    return state == SEQ_TRACK || (state == SEQ_REACQUIRE && previous == SEQ_TRACK);
   endfunction
 
   function bit agc_fast();
