@@ -799,3 +799,30 @@ recovery, Detector, Eye runs and cycle slips, False-lock escape; Bring-up sequen
    "``sr160_adapt_loop_sr_p200ppm``"
    "LS-9", "low", "The load of the hold count was not stated to the cycle.", "It loads on the
    edge after a change of ``vga_code`` or a fall of lock.", "clock-recovery checker"
+
+Review of a detector over the first quarter of the block
+--------------------------------------------------------
+
+At ±200 ppm the sampling phase moves 0.032 UI across a 160-lane block. The loop locks the
+mean phase of the lanes it sums, the middle of the block, while the adaptation, the AGC
+magnitude, the closed count and the learning-curve measure use lanes 0 to 15, which then
+sit 0.0145 UI off the lock point and follow the loop's residual jitter. On a scratch copy
+the standard deviation of the window mean ``|e|`` of lanes 0 to 15 was 0.32 at -200 ppm on
+the 9 dB SR channel against 0.07 for lanes 72 to 87. The proposal summed only the pairs 2
+to 41 at 160 lanes and scaled the sum by 4, which brought all 12 channel learning curves
+within 2,560 to 12,032 cycles. Its review sent it back, and it was not built.
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "QS-1", "high", "The requirements state a detector summed over the block, and the proposal
+   ignores lanes 42 to 159.", "Not built. Moving the 16 observation lanes to the middle of
+   the block keeps the whole-block sum and removes the offset.", "none"
+   "QS-2", "medium", "The detector noise of a block doubles in amplitude, which adds about
+   0.0036 UI rms of self-made phase jitter (reviewer's loop model) and slowed LR loop-mode
+   adaptation from a cursor-only FFE at 0 ppm from 10,799 to 13,103 cycles.", "Not
+   built.", "none"
+   "QS-3", "medium", "The LR error-rate comparison cannot see a change of the sampling phase,
+   because the floating-point model reads the same samples.", "None (the proposal was not
+   built).", "none"
