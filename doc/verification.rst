@@ -677,13 +677,6 @@ own.
    * - 
      - ``c_commit_flip_pclk_stopped``, ``c_commit_done_pclk_stopped``,
        ``c_commit_seq_done_pclk_stopped``
-   * - an event raised again 1 to 47 DSP edges after the edge of its W1C, with ``pclk``
-       stopped after that access and with ``pclk`` at a sixteenth of ``clk_dsp``. An event
-       within four edges of the W1C edge (``IRQ_CLEAR_FREE_EDGES``) may be lost, and every
-       later one must set its bit and ``irq``
-     - ``ctl_*_w1c_pclk_stop``, ``ctl_*_w1c_pclk_run_pclk_div16``,
-       ``*32_mon_irq_w1c_pclk_stop_*``
-     - ``c_irq_set_wins_clear``
      - a software commit flips or ends, or a sequencer commit ends, with no ``pclk`` edge
        for 8 DSP cycles
    * - 
