@@ -1353,7 +1353,9 @@ end on the few blocks that pass), so the first windows of a REACQUIRE entered on
 closed eye would otherwise start a ramp and move the output. The hold spans that time and
 the gaps between the steps of a follow, which are at most 5 windows with ``agc_deadband``
 up to 3. In service ``agc_deadband`` must therefore be at most 3, and ``agc_window`` at most
-8, so that the hold and the follow fit in ``t_acq`` 8,192. Holding adaptation keeps the
+8, so that the hold and the follow fit in ``t_acq`` 8,192. With ``lock_window`` 0 the window
+judged on the cycle after lock falls sees neither lock nor the count, so it can start a
+ramp. Holding adaptation keeps the
 feedback tap, and with it the zero of the second sum, and the levels where they were while
 the gain is off. Outside service the escape and adaptation are unchanged.
 
