@@ -844,10 +844,10 @@ A level step of ±2 dB moves a mean of 22 by +5.7 or -4.5 codes. One step moves 
 22 to 25 by 0.65 to 0.75 codes, about 1.4 times the window's noise. A level change that
 keeps the window mean within the TRACK band is held, so a -2 dB step from a level near the
 top of the band can stay there.
-In the level step tests at 160 lanes (``*160_agc_step_*`` with seed 1, and SR with seeds 2
-and 3) the AGC settled within 897 cycles of a ±2 dB step and ended from 0.75 dB below to
-0.5 dB above the level held before it. The run that ended below is LR at -2 dB, where a slip
-counted on the closed eye ended lock during the follow, which is then not resumed.
+In the level step tests at 160 lanes (``*160_agc_step_*`` with seed 1, SR with seeds 2 and
+3, and SR with 128-block lock windows) the AGC settled within 951 cycles of a ±2 dB step and
+ended from 0.25 to 0.5 dB above the level held before it, also where a slip counted on the
+closed eye ended lock during the follow, because REACQUIRE goes on with it.
 
 FFE
 ---
