@@ -29,7 +29,7 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
   against 320 ps) and 420 capacitance violations to 39,900 and none at SS. 39,160 of the pins are
   FFE lane inputs and the rest the window select outputs that drive them. The capacitance
   violation is at FF, where one slicer reference register drives 102.31 against its limit of
-  92.16 on this tree (98.98 on earlier ones). SR has no violation at either corner.
+  92.16. SR has no violation at either corner.
 * The remaining SS slew violations are all on window samples. The mapper does not see the
   lane loads behind the kept lane module and maps the last step to AO21x1 cells, which
   reach 555 ps on 16 lanes and 339 ps on 8. The tap copies are DFFHQx4 registers and drive
