@@ -1823,17 +1823,11 @@ module stg_ref_selftest;
   endtask
 
   // Edges in first .. last whose cycle had cdr_scale, or cdr_service, at 1
-  function automatic int count_scale(stg_seq_driver driver, longint first, longint last);
+  function automatic int count_set(const ref bit values[longint], input longint first,
+                                    input longint last);
     int count;
     count = 0;
-    for (longint at = first; at <= last; at++) count += driver.cdr_scale_at[at];
-    return count;
-  endfunction
-
-  function automatic int count_service(stg_seq_driver driver, longint first, longint last);
-    int count;
-    count = 0;
-    for (longint at = first; at <= last; at++) count += driver.cdr_service_at[at];
+    for (longint at = first; at <= last; at++) count += values[at];
     return count;
   endfunction
 
@@ -1850,8 +1844,8 @@ module stg_ref_selftest;
     driver.step_to(400);
     entered = driver.seq.state_edges[SEQ_TRACK];
     done_edge = driver.seq.released_edge;
-    expect_equal("bring-up: no cdr_scale before TRACK", count_scale(driver, 0, entered), 0);
-    expect_equal("bring-up: no cdr_service before TRACK", count_service(driver, 0, entered), 0);
+    expect_equal("bring-up: no cdr_scale before TRACK", count_set(driver.cdr_scale_at, 0, entered), 0);
+    expect_equal("bring-up: no cdr_service before TRACK", count_set(driver.cdr_service_at, 0, entered), 0);
     expect_outputs("bring-up, last FFE cycle", driver, entered, SEQ_FFE, 1'b0, 1'b0, 1'b0, 1'b1,
                    1'b0, 1'b0);
     expect_outputs("bring-up, first TRACK cycle", driver, entered + 1, SEQ_TRACK, 1'b1, 1'b1, 1'b0,
@@ -1895,9 +1889,9 @@ module stg_ref_selftest;
     expect_equal("loss of signal on done: TRACK after REACQUIRE", driver.seq.previous,
                  SEQ_REACQUIRE);
     expect_equal("loss of signal on done: cdr_scale throughout",
-                 count_scale(driver, done_edge + 1, done_edge + 200), 200);
+                 count_set(driver.cdr_scale_at, done_edge + 1, done_edge + 200), 200);
     expect_equal("loss of signal on done: no cdr_service before TRACK",
-                 count_service(driver, done_edge + 1, track_entered), 0);
+                 count_set(driver.cdr_service_at, done_edge + 1, track_entered), 0);
     expect_outputs("loss of signal on done, TRACK again", driver, track_entered + 1, SEQ_TRACK,
                    1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1);
 
@@ -1924,7 +1918,7 @@ module stg_ref_selftest;
     expect_outputs("START from FAIL, WAIT_SIGNAL", driver, done_edge + 302, SEQ_WAIT_SIGNAL, 1'b0,
                    1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
     expect_equal("START from FAIL: no cdr_scale after it",
-                 count_scale(driver, done_edge + 302, done_edge + 310), 0);
+                 count_set(driver.cdr_scale_at, done_edge + 302, done_edge + 310), 0);
   endtask
 
   // TOP-LEVEL MODEL SCENARIOS
