@@ -21,6 +21,8 @@ module stg_mlse
   localparam int unsigned PRODUCT_W = LEVEL_W + FB_W;
   localparam logic signed [PRODUCT_W-1:0] ROUND = PRODUCT_W'(1) <<< (FB_FRAC - 1);
   localparam int unsigned DECIDE_STAGE = 9;  // forward and backward metrics complete
+  localparam int unsigned REF_COPY_CHUNKS = 4;  // chunks served by one copy of the references
+  localparam int unsigned REF_COPIES = (CHUNKS + REF_COPY_CHUNKS - 1) / REF_COPY_CHUNKS;
 
   typedef logic [SUB_BLOCK-1:0][STATES-1:0][STATES-1:0][BM_W-1:0] chunk_metric_t;
   typedef logic [STATES-1:0][STATES-1:0][OCTET_W-1:0] octet_t;
@@ -32,7 +34,7 @@ module stg_mlse
   logic [7:0] relative_threshold;
   product_t [STATES-1:0] echo;  // rounded h * L[s] before the shift
   ref_t [STATES-1:0][STATES-1:0] refs;
-  ref_t [STATES-1:0][STATES-1:0] refs_1;
+  ref_t [REF_COPIES-1:0][STATES-1:0][STATES-1:0] refs_1;
   y_t [LANES-1:0] sample_1;
   y_t [SUB_BLOCK-1:0] tail_1;  // end of block b - 1
   y_t [WINDOW-1:0] window;  // symbols of every window, oldest first
@@ -87,8 +89,17 @@ module stg_mlse
     end
   end
 
+  // Every group of chunks reads its own copy to bound the load on a register bit. The keep on
+  // the block stops Yosys from merging the copies with each other or with the slicer's equal
+  // references.
+  (* keep *)
   always_ff @(posedge clk_dsp) begin
-    refs_1   <= refs;
+    for (int copy = 0; copy < REF_COPIES; copy++) begin
+      refs_1[copy] <= refs;
+    end
+  end
+
+  always_ff @(posedge clk_dsp) begin
     sample_1 <= in_blk.data;
     tail_1   <= sample_1[LANES-1-:SUB_BLOCK];
   end
@@ -109,7 +120,7 @@ module stg_mlse
     ) u_metrics (
         .clk_dsp(clk_dsp),
         .sample (window[c*SUB_BLOCK+:SUB_BLOCK]),
-        .refs   (refs_1),
+        .refs   (refs_1[c/REF_COPY_CHUNKS]),
         .metric (metric[c])
     );
 
