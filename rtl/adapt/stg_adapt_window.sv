@@ -5,25 +5,26 @@ module stg_adapt_window
     parameter int unsigned LANES = 160,
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
-    localparam int unsigned WINDOW = ADAPT_LANES + NT - 1
+    localparam int unsigned WINDOW = OBS_LANES + NT - 1
 ) (
     input logic clk_dsp,
     stg_blk_if.dst trim_blk,
     stg_set_if.stage sets,
-    output logic [WINDOW-1:0] x_sign  // x_sign[w] = 1 when x_t[w + M - NT + 1] < 0
+    output logic [WINDOW-1:0] x_sign  // x_sign[w] = 1 when x_t[OBS_FIRST + w + M - NT + 1] < 0
 );
 
-  // Block b is complete once block b + LOOKAHEAD is at the trim output
-  localparam int unsigned LOOKAHEAD = (ADAPT_LANES + NT - 2) / LANES;
+  // The span of block b is complete once block b + LOOKAHEAD is at the trim output
+  localparam int unsigned OBS_FIRST = obs_first(LANES);
+  localparam int unsigned LOOKAHEAD = (OBS_FIRST + OBS_LANES + NT - 2) / LANES;
   localparam int unsigned HISTORY = LOOKAHEAD * LANES + NT - 1;
-  localparam int unsigned SPAN = ADAPT_LANES + 2 * (NT - 1);
+  localparam int unsigned SPAN = OBS_LANES + 2 * (NT - 1);
   localparam int unsigned ALIGN = lat_ffe(VARIANT, LANES) + LAT_SLICER - LOOKAHEAD;
 
   // SIGN STREAM
   // stream[0] is the sign of x_t[-(NT - 1)] of block b
   logic [LANES-1:0] block_sign;
   logic [HISTORY-1:0] history;
-  // Lanes between the span and the history are never read
+  // Bits of the stream outside the span are never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HISTORY+LANES-1:0] stream;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -36,7 +37,7 @@ module stg_adapt_window
   end
 
   assign stream = {block_sign, history};
-  assign span = stream[SPAN-1:0];
+  assign span = stream[OBS_FIRST+:SPAN];
 
   always_ff @(posedge clk_dsp) begin
     history <= stream[HISTORY+LANES-1:LANES];
