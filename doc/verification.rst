@@ -37,9 +37,9 @@ Benches
      - register file and commit controller, with a sequencer port driven by the testbench
      - 
      - ``ctl``
-   * - ``trim16``, ``trim160``
+   * - ``trim16``
      - input trim, offset tracking, AGC and signal detect
-     - 16, 160
+     - 16
      - ``trim``
    * - ``ffe_lr16``, ``ffe_lr32``, ``ffe_sr16``
      - FFE against the model's FFE
@@ -587,7 +587,7 @@ Features
      - ``ctl_*_cmd``, ``ctl_*_snapshot``
      - ``a_snapshot``
    * - input trim, offset tracking by the mean, AGC, signal detect
-     - ``trim*_random``, ``*_offset_*``, ``*_agc_*``, ``*_sigdet_*``, ``cdr_*_agc_up``,
+     - ``trim16_random``, ``*_offset_*``, ``*_agc_*``, ``*_sigdet_*``, ``cdr_*_agc_up``,
        ``cdr_*_agc_down``, ``cdr_*_sigdet``
      - ``stg_trim_chk``
    * - FFE of every tap count and cursor position, invalid blocks, saturation

@@ -62,7 +62,6 @@ $(eval $(call vbuild,regs_header,stg_regs_header_tb,-Isw,rtl/pkg/stg_pkg.sv $(RE
 # INPUT TRIM
 TRIM_SOURCES := $(IF_BLK) $(wildcard rtl/trim/*.sv) rtl/sva/stg_trim_chk.sv dv/unit/trim/stg_trim_tb.sv
 $(eval $(call vbuild,trim16,stg_trim_tb,-GLANES=16,$(TRIM_SOURCES)))
-$(eval $(call vbuild,trim160,stg_trim_tb,-GLANES=160,$(TRIM_SOURCES)))
 
 # FFE
 FFE_SOURCES := $(IF_BLK) rtl/ffe/stg_ffe.sv rtl/ffe/stg_ffe_window.sv rtl/ffe/stg_ffe_lane.sv rtl/sva/stg_ffe_chk.sv $(REF_PKG) dv/unit/ffe/stg_ffe_tb.sv

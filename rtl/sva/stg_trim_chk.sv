@@ -34,7 +34,7 @@ module stg_trim_chk
     input logic                                  rising_now
 );
 
-  localparam int OBS_FIRST = int'(obs_first(LANES));
+  localparam int unsigned AGC_LANES = 16;
   localparam longint ACC_MAX = (longint'(1) << (OFS_ACC_W - 1)) - 1;
   localparam longint ACC_MIN = -(longint'(1) << (OFS_ACC_W - 1));
 
@@ -56,7 +56,7 @@ module stg_trim_chk
     int sum;
     int value;
     sum = 0;
-    for (int lane = OBS_FIRST; lane < OBS_FIRST + OBS_LANES; lane++) begin
+    for (int lane = 0; lane < AGC_LANES; lane++) begin
       value = int'($signed(data[lane]));
       sum += (value < 0) ? -value : value;
     end

@@ -2,15 +2,16 @@
 module stg_trim_agc
   import stg_pkg::*;
 #(
+    parameter  int unsigned AGC_LANES   = 16,
     parameter  int unsigned GATE_DELAY  = 8,
-    localparam int unsigned MAGNITUDE_W = SAMPLE_W + $clog2(OBS_LANES),
+    localparam int unsigned MAGNITUDE_W = SAMPLE_W + $clog2(AGC_LANES),
     localparam int unsigned WINDOW_W    = 4,
     localparam int unsigned MEAN_W      = 8
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
     stg_set_if.stage sets,
-    input logic [MAGNITUDE_W-1:0] magnitude,  // m over the observation lanes, 0 if invalid
+    input logic [MAGNITUDE_W-1:0] magnitude,  // sum of |x_t| over lanes 0 to 15, 0 if invalid
     input logic mag_valid,
     input logic mag_tag,
     input logic agc_run,  // from the sequencer
@@ -24,7 +25,7 @@ module stg_trim_agc
 
   localparam int unsigned COUNT_W = (1 << WINDOW_W) - 1;  // longest window is 2^15 cycles
   localparam int unsigned TOTAL_W = MAGNITUDE_W + COUNT_W;
-  localparam int unsigned MEAN_SHIFT = $clog2(OBS_LANES);
+  localparam int unsigned MEAN_SHIFT = $clog2(AGC_LANES);
   localparam int unsigned SHIFT_W = $clog2(COUNT_W + MEAN_SHIFT + 1);
   localparam int unsigned BAND_W = MEAN_W + 2;
   localparam int unsigned SKIP_CYCLES = GATE_DELAY + AGC_SKIP_MARGIN;

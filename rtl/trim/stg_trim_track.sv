@@ -30,8 +30,8 @@ module stg_trim_track
 
   localparam int unsigned LANES_PER_SLICE = (LANES + SLICES - 1) / SLICES;
   localparam int unsigned SUM_W = SAMPLE_W + $clog2(LANES_PER_SLICE);
-  localparam int unsigned OBS_FIRST = obs_first(LANES);
-  localparam int unsigned MAGNITUDE_W = SAMPLE_W + $clog2(OBS_LANES);
+  localparam int unsigned AGC_LANES = 16;
+  localparam int unsigned MAGNITUDE_W = SAMPLE_W + $clog2(AGC_LANES);
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -110,8 +110,8 @@ module stg_trim_track
 
   always_comb begin
     magnitude = '0;
-    for (int unsigned lane = 0; lane < OBS_LANES; lane++) begin
-      magnitude += MAGNITUDE_W'(magnitude_of(trimmed[OBS_FIRST+lane]));
+    for (int unsigned lane = 0; lane < AGC_LANES; lane++) begin
+      magnitude += MAGNITUDE_W'(magnitude_of(trimmed[lane]));
     end
   end
 
@@ -162,6 +162,7 @@ module stg_trim_track
 
   // AGC AND SIGNAL DETECT
   stg_trim_agc #(
+      .AGC_LANES (AGC_LANES),
       .GATE_DELAY(GATE_DELAY)
   ) u_agc (
       .clk_dsp      (clk_dsp),
