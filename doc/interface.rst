@@ -627,16 +627,17 @@ the adaptation engine and the monitors take in only valid blocks.
 Observation lanes
 ~~~~~~~~~~~~~~~~~
 
-The AGC and signal detect, the closed count of the clock recovery, the adaptation engine
-and the SNR meter read only the 16 observation lanes of a block, lanes ``OBS_FIRST`` to
-``OBS_FIRST + 15`` with ``OBS_FIRST = LANES / 2 - 8``. These are lanes 0 to 15 at 16
-lanes, 8 to 23 at 32 lanes and 72 to 87 at 160 lanes. The detector is summed over the whole
-block, and the loop therefore locks the phase of the middle of the block, where the
-observation lanes lie. At ±200 ppm the 16 lanes at either edge of a 160-lane block sample
-on average 0.0144 UI off that point, and the histogram's lanes 0 and 1 are among them
-(0.0158 UI). At 32 and 160 lanes every block starts on the same slice, and the observation
-lanes always come from slices ``adc_slice + 8`` to ``adc_slice + 23``. Their mean phase is
-that of the loop only while the slices have no timing skew.
+The adaptation engine correlates over the 16 observation lanes of a block, lanes
+``OBS_FIRST`` to ``OBS_FIRST + 15`` with ``OBS_FIRST = LANES / 2 - 8``. These are lanes 0
+to 15 at 16 lanes, 8 to 23 at 32 lanes and 72 to 87 at 160 lanes. The detector is summed
+over the whole block, and the loop therefore locks the phase of the middle of the block,
+where the observation lanes lie. At ±200 ppm the 16 lanes at either edge of a 160-lane
+block sample on average 0.0144 UI off that point. The AGC measure, the closed count, the
+SNR meter and the histogram read lanes at the start of the block (lanes 0 to 15, and 0 and
+1 for the histogram), where their thresholds were set. At 32 and 160 lanes every block
+starts on the same slice, so the observation lanes always come from slices ``adc_slice +
+8`` to ``adc_slice + 23``, and their mean phase is that of the loop only while the slices
+have no timing skew.
 
 Latency
 -------
@@ -714,7 +715,7 @@ The update from block b is used by block b + 3 and later. Tracking the mean rath
 the sign moves an offset that sits inside the inner eye.
 
 The AGC and signal detect share one magnitude measure. Each cycle, ``m`` is the sum of
-``|x_t|`` over the `Observation lanes`_ of the trimmed block (0 for an invalid block,
+``|x_t|`` over lanes 0 to 15 of the trimmed block (0 for an invalid block,
 ``|-128|`` = 128). The cycle window is ``2^agc_window`` cycles long, counted by a window
 counter that restarts at the end of each window. ``agc_window`` is read from the set of the
 block at the end of the window. At the end of the window
@@ -1066,12 +1067,11 @@ For each slicer block, with decisions d, errors e and rail flags of the slicer:
    pd_k   = v_k * (e_k * a(d_{k-1}) - e_{k-1} * a(d_k))        k = 2 .. LANES-1
    g_k    = v_k * e_{k-1} * a(d_{k-1})                         k = 2 .. LANES-1
    pd_sum = sum of pd_k - ((h * sum of g_k + 64) >>> 7)        20 bits signed
-   c      = number of observation lanes k with |e_k| > eye_thr    0 .. 16
+   c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
 
 Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
 The rail flags act on the two sums alone, and the closed count, the adaptation and the
-monitors take the errors of their lanes whatever the flags. The closed count reads the
-`Observation lanes`_. ``h`` is alpha as the slicer used it for the block, which an
+monitors take the errors of their lanes whatever the flags. ``h`` is alpha as the slicer used it for the block, which an
 adaptation update may have changed in the set since. ``c`` is the closed count of the block
 (``|-128|`` = 128). ``eye_thr`` and every other clock-recovery field come from the set
 named by the block's tag.
@@ -2073,7 +2073,7 @@ two latencies are used:
 SNR meter
 ~~~~~~~~~
 
-For every valid slicer block the meter forms, over the `Observation lanes`_:
+For every valid slicer block the meter forms, over lanes 0 to 15:
 
 .. code-block:: text
 

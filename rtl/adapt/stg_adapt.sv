@@ -19,7 +19,7 @@ module stg_adapt
   localparam int unsigned NC = adapt_coefs(VARIANT);
   localparam int unsigned POS_W = $clog2(NC);
   localparam int unsigned OBS_FIRST = obs_first(LANES);
-  localparam int unsigned WINDOW = OBS_LANES + NT - 1;
+  localparam int unsigned WINDOW = ADAPT_LANES + NT - 1;
   localparam int unsigned SUM_W = ADAPT_ACC_W + 1;  // accumulator plus one step
   localparam int unsigned LEAK_BASE = 16;
   localparam int unsigned MU_W = 4;
@@ -70,11 +70,11 @@ module stg_adapt
   end
 
   // CORRELATION
-  logic [OBS_LANES-1:0] e_sign;
+  logic [ADAPT_LANES-1:0] e_sign;
   logic signed [ADAPT_CORR_W-1:0] corr;
 
   always_comb begin
-    for (int k = 0; k < OBS_LANES; k++) begin
+    for (int k = 0; k < ADAPT_LANES; k++) begin
       e_sign[k] = slc_dec.err[OBS_FIRST+k][ERR_W-1];
     end
   end
@@ -85,7 +85,7 @@ module stg_adapt
       .position    (position_q),
       .x_sign      (x_sign),
       .e_sign      (e_sign),
-      .sym         (slc_dec.sym[OBS_FIRST+:OBS_LANES]),
+      .sym         (slc_dec.sym[OBS_FIRST+:ADAPT_LANES]),
       .sym_previous(sym_previous),
       .corr        (corr)
   );

@@ -5,7 +5,7 @@ module stg_adapt_window
     parameter int unsigned LANES = 160,
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
-    localparam int unsigned WINDOW = OBS_LANES + NT - 1
+    localparam int unsigned WINDOW = ADAPT_LANES + NT - 1
 ) (
     input logic clk_dsp,
     stg_blk_if.dst trim_blk,
@@ -15,9 +15,9 @@ module stg_adapt_window
 
   // The span of block b is complete once block b + LOOKAHEAD is at the trim output
   localparam int unsigned OBS_FIRST = obs_first(LANES);
-  localparam int unsigned LOOKAHEAD = (OBS_FIRST + OBS_LANES + NT - 2) / LANES;
+  localparam int unsigned LOOKAHEAD = (OBS_FIRST + ADAPT_LANES + NT - 2) / LANES;
   localparam int unsigned HISTORY = LOOKAHEAD * LANES + NT - 1;
-  localparam int unsigned SPAN = OBS_LANES + 2 * (NT - 1);
+  localparam int unsigned SPAN = ADAPT_LANES + 2 * (NT - 1);
   localparam int unsigned ALIGN = lat_ffe(VARIANT, LANES) + LAT_SLICER - LOOKAHEAD;
 
   // SIGN STREAM

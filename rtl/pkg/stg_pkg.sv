@@ -14,20 +14,6 @@ package stg_pkg;
   localparam int unsigned SUB_BLOCK = 16;  // MLSE sub-block, warm-up and lookahead length
   localparam int unsigned COPY_LANES = 16;  // lanes served by one copy of a set field
 
-  // OBSERVATION LANES
-  // The AGC measure, the closed count, the adaptation and the SNR meter read 16 lanes in the
-  // middle of the block, where the detector summed over the whole block locks the phase.
-  localparam int unsigned OBS_LANES = 16;
-
-  function automatic int unsigned obs_first(int unsigned lanes);
-    return lanes / 2 - OBS_LANES / 2;
-  endfunction
-
-  // Former names of the lane count, still read by the reference model and the top-level bench
-  localparam int unsigned EYE_LANES = OBS_LANES;
-  localparam int unsigned ADAPT_LANES = OBS_LANES;
-  localparam int unsigned SNR_LANES = OBS_LANES;
-
   // DATAPATH WIDTHS
   localparam int unsigned ADC_W = 7;
   localparam int unsigned SAMPLE_W = 8;  // trimmed sample
@@ -61,6 +47,7 @@ package stg_pkg;
   localparam int unsigned FREQ_ACC_FRAC = 15;  // integrator bits below the LSB of f
   localparam int unsigned PMAX_SHIFT = 12;  // pmax field unit 1/16 code
   localparam int unsigned FAID_SHIFT = 6;  // faid_step field unit 2^-10 code per cycle
+  localparam int unsigned EYE_LANES = 16;  // lanes of the closed count
   localparam int unsigned EYE_COUNT_W = 5;
   localparam int unsigned CDR_EYE_BLOCKS = 8;  // blocks in the eye sum W
   localparam int unsigned CDR_EYE_LAG = 4;  // blocks from the newest to the classified block
@@ -277,6 +264,13 @@ package stg_pkg;
   localparam int unsigned BRINGUP_W = 20;  // bring-up length in cycles, saturating
 
   // ADAPTATION ENGINE
+  localparam int unsigned ADAPT_LANES = 16;  // observation lanes, correlated in every block
+
+  // The observation lanes lie in the middle of the block, where the detector summed over the
+  // whole block locks the phase
+  function automatic int unsigned obs_first(int unsigned lanes);
+    return lanes / 2 - ADAPT_LANES / 2;
+  endfunction
   localparam int unsigned ADAPT_FRAC = 15;  // accumulator bits below the coefficient LSB
   localparam int unsigned ADAPT_ACC_W = COEF_W + ADAPT_FRAC;
   localparam int unsigned ADAPT_CORR_W = 7;  // -48..48, feedback correlation
@@ -308,6 +302,7 @@ package stg_pkg;
   } status_t;
 
   // MONITORS
+  localparam int unsigned SNR_LANES = 16;  // lanes 0..15 feed the SNR sums
   localparam int unsigned SNR_SUM_W = 32;
   localparam int unsigned HIST_COLUMNS = 32;
   localparam int unsigned HIST_ROWS = 16;
