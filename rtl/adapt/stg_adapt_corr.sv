@@ -1,4 +1,4 @@
-// Sign-sign correlation of one coefficient over lanes 0 to 15 of a slicer block.
+// Sign-sign correlation of one coefficient over the observation lanes of a slicer block.
 module stg_adapt_corr
   import stg_pkg::*;
 #(
@@ -12,14 +12,14 @@ module stg_adapt_corr
     input logic [WINDOW-1:0] x_sign,
     input logic [ADAPT_LANES-1:0] e_sign,
     input sym_t [ADAPT_LANES-1:0] sym,
-    input sym_t sym_previous,  // last decision of the previous block
+    input sym_t sym_previous,  // decision before the first observation lane
     output logic signed [ADAPT_CORR_W-1:0] corr
 );
 
   localparam int unsigned COUNT_W = $clog2(ADAPT_LANES + 1);
 
   // FFE TAP
-  // Tap j reads x_sign[k + NT - 1 - j] for lane k
+  // Tap j reads x_sign[k + NT - 1 - j] for observation lane k
   logic [ADAPT_LANES-1:0] regressor;
   logic [ADAPT_LANES-1:0] disagree;
   logic [COUNT_W-1:0] disagree_count;

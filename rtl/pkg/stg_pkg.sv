@@ -264,7 +264,13 @@ package stg_pkg;
   localparam int unsigned BRINGUP_W = 20;  // bring-up length in cycles, saturating
 
   // ADAPTATION ENGINE
-  localparam int unsigned ADAPT_LANES = 16;  // lanes 0..15 of every block are correlated
+  localparam int unsigned ADAPT_LANES = 16;  // observation lanes, correlated in every block
+
+  // The observation lanes lie in the middle of the block, where the detector summed over the
+  // whole block locks the phase
+  function automatic int unsigned obs_first(int unsigned lanes);
+    return lanes / 2 - ADAPT_LANES / 2;
+  endfunction
   localparam int unsigned ADAPT_FRAC = 15;  // accumulator bits below the coefficient LSB
   localparam int unsigned ADAPT_ACC_W = COEF_W + ADAPT_FRAC;
   localparam int unsigned ADAPT_CORR_W = 7;  // -48..48, feedback correlation
