@@ -11,7 +11,7 @@ module stg_cdr
     stg_set_if.stage sets,
     input logic cdr_hold,  // every block counts as invalid for the loop
     input logic cdr_scale,  // SR detector takes the main-cursor correction
-    input logic cdr_service,  // link in service: no aid, level hold on the escape
+    input logic cdr_service,  // link in service: aid on slip trains only, level hold on the escape
     input logic [VGA_W-1:0] vga_code,
     output logic [PI_W-1:0] pi_code,
     output logic lock,
@@ -37,6 +37,7 @@ module stg_cdr
   gear_grp_t gear;
   logic late;
   logic early;
+  logic train;
   logic aid_late;
   logic aid_early;
   logic signed [PMAX_SHIFT+8:0] ramp;
@@ -92,7 +93,8 @@ module stg_cdr
       .ramp(ramp),
       .ramp_apply(ramp_apply),
       .slip_late(slip_late),
-      .slip_early(slip_early)
+      .slip_early(slip_early),
+      .train(train)
   );
 
   // LOCK
@@ -119,9 +121,9 @@ module stg_cdr
   // The ramp alone moves theta beyond f, so the detector at the false zero cannot hold it back
   assign pd_loop   = ramp_apply ? '0 : pd_in;
 
-  // In service a slip is still counted and reported but never steps F
-  assign aid_late  = late && !cdr_service;
-  assign aid_early = early && !cdr_service;
+  // In service only a slip out of lock that continues a train steps F
+  assign aid_late  = late && (!cdr_service || (!lock && train));
+  assign aid_early = early && (!cdr_service || (!lock && train));
 
   stg_cdr_loop u_loop (
       .clk_dsp(clk_dsp),

@@ -20,7 +20,8 @@ module stg_cdr_freq
     output logic signed [PMAX_SHIFT+8:0] ramp,  // r, in theta fraction units
     output logic ramp_apply,  // the loop filter ignores pd_in of this block
     output logic slip_late,
-    output logic slip_early
+    output logic slip_early,
+    output logic train  // the slip of this cycle follows one on its side within CDR_SLIP_TRAIN
 );
 
   localparam int unsigned HISTORY = CDR_EYE_BLOCKS - 1;
@@ -31,6 +32,8 @@ module stg_cdr_freq
   localparam logic [FILL_W-1:0] FILLED = FILL_W'(HISTORY);
   localparam logic [SIDE_COUNT_W-1:0] SIDE_BLOCKS = SIDE_COUNT_W'(CDR_SIDE_BLOCKS);
   localparam logic [AGE_W-1:0] ESCAPE_DELAY = AGE_W'(CDR_ESCAPE_DELAY);
+  localparam int unsigned TRAIN_AGE_W = $clog2(CDR_SLIP_TRAIN + 1);
+  localparam logic [TRAIN_AGE_W-1:0] TRAIN_SPAN = TRAIN_AGE_W'(CDR_SLIP_TRAIN);
 
   typedef enum logic [1:0] {
     SIDE_NONE  = 2'd0,
@@ -69,6 +72,10 @@ module stg_cdr_freq
   logic ramp_tag;
   logic [AGE_W-1:0] ramp_age;
   logic [AGE_W-1:0] mask_count;
+
+  // Train state
+  logic last_late;  // side of the last unmasked slip
+  logic [TRAIN_AGE_W-1:0] last_age;  // cycles since it, saturating at TRAIN_SPAN
 
   logic [EYE_SUM_W-1:0] window;  // W of the stage 3 block
   logic below_open;
@@ -211,6 +218,22 @@ module stg_cdr_freq
       end
       slip_late  <= late;
       slip_early <= early;
+    end
+  end
+
+  // SLIP TRAIN
+  // The age is 1 on the cycle after a slip and saturates, so TRAIN_SPAN also stands for no slip
+  assign train = (last_age != TRAIN_SPAN) && ((late && last_late) || (early && !last_late));
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      last_late <= 1'b0;
+      last_age  <= TRAIN_SPAN;
+    end else if (late || early) begin
+      last_late <= late;
+      last_age  <= TRAIN_AGE_W'(1);
+    end else if (last_age != TRAIN_SPAN) begin
+      last_age <= last_age + 1'b1;
     end
   end
 

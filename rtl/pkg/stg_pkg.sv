@@ -55,6 +55,7 @@ package stg_pkg;
   localparam int unsigned CDR_SIDE_BLOCKS = 2;  // blocks that give the side of an open run
   localparam int unsigned CDR_ESCAPE_DELAY = 32;  // ramp blocks before the eye is looked at
   localparam int unsigned CDR_LEVEL_HOLD_SHIFT = 4;  // level hold of 16 AGC cycle windows
+  localparam int unsigned CDR_SLIP_TRAIN = 1024;  // cycles within which a slip continues a train
 
   // LATENCIES IN DSP CYCLES
   localparam int unsigned LAT_IN = 1;

@@ -1,4 +1,4 @@
-// Assertions of the clock recovery: detector, loop, code step bounds, slips, ramp and level hold.
+// Assertions of the clock recovery: detector, loop, code step bounds, slips, aid, ramp and level hold.
 module stg_cdr_chk
   import stg_pkg::*;
 #(
@@ -36,6 +36,7 @@ module stg_cdr_chk
     input logic signed [FREQ_W+FREQ_ACC_FRAC-1:0] integrator,
     input logic late,
     input logic early,
+    input logic train,
     input logic [PI_W-1:0] pi_code,
     input logic slip_late,
     input logic slip_early,
@@ -132,7 +133,7 @@ module stg_cdr_chk
   longint integrator_expected_q;
   longint plain_q;  // i alone of the block in the loop stage
   longint plain_expected_q;
-  logic service_slip_q;  // a slip of the block in the loop stage was classified in service
+  logic service_kept_q;  // a slip of the block in the loop stage was kept from the aid in service
   logic [PI_W-1:0] freq_code_q;  // floor(theta + f) of the last update
   logic [PI_W-1:0] code_q;
   int settled;
@@ -168,6 +169,14 @@ module stg_cdr_chk
   logic late_expected;
   logic early_expected;
 
+  // Slip trains, from the cycle of the last unmasked slip
+  longint cycles;  // since reset
+  longint last_slip_cycle;  // -1 before the first slip
+  logic last_slip_late;
+  logic train_expected;
+  logic aid_late_expected;
+  logic aid_early_expected;
+
   assign gear = sum_tag ? set1.gear : set0.gear;
   assign ctrl = sum_tag ? set1.ctrl : set0.ctrl;
 
@@ -185,13 +194,11 @@ module stg_cdr_chk
     proportional_q <= proportional(longint'(pd_loop), longint'(ramp), gear);
     step_bounded_q <= gear.pmax <= 8'(STEP_PMAX);
     theta_expected_q <= THETA_W'(longint'(theta) + longint'(freq) + proportional_q + THETA_MOD);
-    integral_q <= integral_step(
-        longint'(pd_loop), late && !cdr_service, early && !cdr_service, gear
-    );
+    integral_q <= integral_step(longint'(pd_loop), aid_late_expected, aid_early_expected, gear);
     integrator_expected_q <= clamp_integrator(longint'(integrator) + integral_q);
     plain_q <= integral_step(longint'(pd_loop), 1'b0, 1'b0, gear);
     plain_expected_q <= clamp_integrator(longint'(integrator) + plain_q);
-    service_slip_q <= cdr_service && (late || early);
+    service_kept_q <= cdr_service && (late || early) && !aid_late_expected && !aid_early_expected;
     freq_code_q <= PI_W'((longint'(theta) + longint'(freq) + THETA_MOD) >> PHASE_FRAC);
     code_q <= theta[THETA_W-1-:PI_W];
     if (!rst_dsp_n) begin
@@ -311,6 +318,26 @@ module stg_cdr_chk
       run_entry <= run_entry_next;
       run_count <= run_count_next;
       run_tail <= run_tail_next;
+    end
+  end
+
+  // SLIP TRAINS
+  assign train_expected = (last_slip_cycle >= 0) && (cycles - last_slip_cycle < longint'(CDR_SLIP_TRAIN))
+                        && (late ? last_slip_late : early && !last_slip_late);
+  assign aid_late_expected = late && (!cdr_service || (!lock && train_expected));
+  assign aid_early_expected = early && (!cdr_service || (!lock && train_expected));
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      cycles <= 0;
+      last_slip_cycle <= -1;
+      last_slip_late <= 1'b0;
+    end else begin
+      cycles <= cycles + 1;
+      if (late || early) begin
+        last_slip_cycle <= cycles;
+        last_slip_late  <= late;
+      end
     end
   end
 
@@ -467,9 +494,12 @@ module stg_cdr_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) ramp_on |-> masked);
 
   // SERVICE
+  a_slip_train :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) train == train_expected);
+
   a_service_aid_off :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    (settled > LAT_PD) && service_slip_q && !manual |=> longint'(integrator) == plain_expected_q);
+    (settled > LAT_PD) && service_kept_q && !manual |=> longint'(integrator) == plain_expected_q);
 
   a_service_slip_reported :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -538,6 +568,7 @@ bind stg_cdr stg_cdr_chk #(
     .integrator(u_loop.integrator),
     .late(late),
     .early(early),
+    .train(train),
     .pi_code(pi_code),
     .slip_late(slip_late),
     .slip_early(slip_early),

@@ -17,6 +17,7 @@ module stg_cdr_cov
     input logic                 manual,
     input logic                 late,
     input logic                 early,
+    input logic                 train,
     input logic                 ramp_on,
     input logic                 escape_window,
     input logic                 escape
@@ -90,7 +91,11 @@ module stg_cdr_cov
   end
 
   c_cdr_service_slip_kept :
-  cover property (cdr_service && (late || early) && gear.faid_en && !manual);
+  cover property (cdr_service && (late || early) && lock && gear.faid_en && !manual);
+  c_cdr_service_train_first :
+  cover property (cdr_service && (late || early) && !lock && !train && gear.faid_en && !manual);
+  c_cdr_service_slip_aided :
+  cover property (cdr_service && (late || early) && !lock && train && gear.faid_en && !manual);
   c_cdr_service_escape_held :
   cover property (escape_window && !ramp_on && !escape);
 
@@ -112,6 +117,7 @@ bind stg_cdr stg_cdr_cov #(
     .manual(ctrl.cdr_manual),
     .late(late),
     .early(early),
+    .train(train),
     .ramp_on(u_freq.ramp_on),
     .escape_window(u_lock.escape_window),
     .escape(escape)
