@@ -722,8 +722,8 @@ module stg_cdr_tb;
     service_q <= cdr_service;
   end
 
-  // Acquisition gear with cdr_service 1: a slip is counted and ends lock but never steps F,
-  // and the fall of lock loads the level hold. Then from a false zero a level hold kept
+  // Acquisition gear with cdr_service 1: a slip in lock is counted and ends lock but does not
+  // step F, and the fall of lock loads the level hold. Then from a false zero a level hold kept
   // loaded by VGA steps holds every escape window, and the ramp starts once it runs out.
   task automatic test_service();
     /*verilator no_inline_task*/
@@ -759,7 +759,7 @@ module stg_cdr_tb;
         slips_late_seen - late_before, fell_at >= 0, service_aid_cycles, adapt_hold_cycles);
     expect_that(slips_late_seen - late_before >= 1, "service: the push is counted as a late slip");
     expect_that(fell_at >= 0, "service: loss of lock follows the slip");
-    expect_that(service_aid_cycles == 0, "service: no slip steps F while cdr_service is 1");
+    expect_that(service_aid_cycles == 0, "service: the slip in lock does not step F");
     expect_that(adapt_hold_cycles >= HOLD_CYCLES, $sformatf(
                 "service: adapt_hold for the %0d cycles of the hold after the fall of lock",
                 HOLD_CYCLES));
@@ -785,6 +785,245 @@ module stg_cdr_tb;
              ramp_cycles);
     expect_that(ramp_cycles > 0, "service: the ramp starts once the hold has run out");
     expect_that(lock_time >= 0, "service: lock from the false zero after the hold");
+    @(negedge clk_dsp);
+    cdr_service = 1'b0;
+    cdr_scale = 1'b0;
+  endtask
+
+  // SLIP TRAINS IN SERVICE
+  // Every slip classified while cdr_service is 1 is sorted by the bench's own reading of the
+  // rule, and the aid it gave F is compared with the rule: only a slip with lock 0 whose last
+  // slip was on its side fewer than CDR_SLIP_TRAIN cycles before steps F.
+  typedef enum int {
+    LOCKED_FIRST,
+    LOCKED_TRAIN,
+    FREE_FIRST,
+    FREE_OTHER,  // the last slip was on the other side, within the span
+    FREE_TRAIN,
+    SLIP_KINDS
+  } slip_kind_e;
+
+  int kind_seen[SLIP_KINDS] = '{default: 0};
+  int kind_aided[SLIP_KINDS] = '{default: 0};
+  int kind_last = -1;  // kind of the last slip in service
+  bit kind_last_aided = 1'b0;
+  longint train_clock = 0;
+  longint train_last = -1;  // train_clock of the last slip, -1 for none since reset
+  bit train_last_late = 1'b0;
+  int slip_kind_q = -1;  // the slip of the previous cycle, in service
+  bit aid_due_q = 1'b0;
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      LOCKED_FIRST: return "lock 1, first of a train";
+      LOCKED_TRAIN: return "lock 1, in a train";
+      FREE_FIRST: return "lock 0, first of a train";
+      FREE_OTHER: return "lock 0, after a slip on the other side";
+      FREE_TRAIN: return "lock 0, in a train";
+      default: return "none";
+    endcase
+  endfunction
+
+  always @(posedge clk_dsp) begin
+    bit aided;
+    bit recent;
+    bit same;
+    if (!rst_dsp_n) begin
+      train_last  = -1;
+      slip_kind_q = -1;
+    end else begin
+      if (slip_kind_q >= 0) begin
+        aided = u_cdr.u_loop.aid_3 != '0;
+        kind_seen[slip_kind_q]++;
+        kind_aided[slip_kind_q] += aided;
+        kind_last = slip_kind_q;
+        kind_last_aided = aided;
+        if (aided != aid_due_q)
+          fail($sformatf("slip (%s) in service: aid %0d, expected %0d", kind_name(slip_kind_q),
+                         aided, aid_due_q));
+      end
+      slip_kind_q = -1;
+      if (u_cdr.late || u_cdr.early) begin
+        recent = (train_last >= 0) && (train_clock - train_last < CDR_SLIP_TRAIN);
+        same = recent && (u_cdr.late == train_last_late);
+        if (cdr_service) begin
+          if (lock) slip_kind_q = same ? LOCKED_TRAIN : LOCKED_FIRST;
+          else if (same) slip_kind_q = FREE_TRAIN;
+          else slip_kind_q = recent ? FREE_OTHER : FREE_FIRST;
+          aid_due_q = (slip_kind_q == FREE_TRAIN) && u_cdr.gear.faid_en && !u_cdr.ctrl.cdr_manual;
+        end
+        train_last = train_clock;
+        train_last_late = u_cdr.late;
+      end
+      train_clock++;
+    end
+  end
+
+  function automatic void report_kinds(string label);
+    for (int kind = 0; kind < SLIP_KINDS; kind++)
+    $display("%s: slips %s: %0d, %0d of them stepped F", label, kind_name(kind), kind_seen[kind],
+             kind_aided[kind]);
+  endfunction
+
+  // One UI of channel phase at 2 codes per cycle, then the cycles up to its slip
+  task automatic push_one_slip(string label, int push, int kind_expected);
+    /*verilator no_inline_task*/
+    int seen_before = kind_seen[kind_expected];
+    longint waited = 0;
+    @(negedge clk_dsp);
+    phase_push  = push;
+    push_cycles = PI_STEPS / 2;
+    while (kind_seen[kind_expected] == seen_before && waited < 400) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("%s: slip (%s) %0d cycles after the push, F stepped %0d, lock %0d", label,
+             kind_name(kind_last), waited, kind_last_aided, lock);
+    expect_that(kind_seen[kind_expected] == seen_before + 1, $sformatf(
+                "%s: the push gives one slip, %s", label, kind_name(kind_expected)));
+    expect_that(!lock, $sformatf("%s: lock stays 0", label));
+  endtask
+
+  function automatic real freq_off(real target);
+    real offset = real'(freq) / 65536.0 - target;
+    return (offset < 0.0) ? -offset : offset;
+  endfunction
+
+  task automatic wait_train_span(int margin);
+    /*verilator no_inline_task*/
+    while (train_clock - train_last < CDR_SLIP_TRAIN + margin) wait_cycles(1);
+  endtask
+
+  // Acquisition gear and cdr_service 1 at 0 ppm. Two UI at the start of a lock window give two
+  // late slips with lock 1. After the fall of lock, an isolated slip, one on the other side and
+  // the first of a train from a 300 ppm change are kept from F, and from the second slip of the
+  // train the aid follows the change until lock returns.
+  localparam real TRAIN_PPM = 300.0;
+  localparam real TRAIN_F_TOLERANCE = 0.1;  // codes per cycle, after lock
+
+  task automatic test_service_train();
+    /*verilator no_inline_task*/
+    string  label = "service_train";
+    longint lock_time;
+    longint waited = 0;
+    longint changed_at;
+    int     seen_before;
+    real    target;
+
+    cdr_scale = 1'b1;
+    start_loop(eye_centre(), 0.0, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "service_train: lock at the eye");
+    if (lock_time < 0) return;
+    @(negedge clk_dsp);
+    cdr_service = 1'b1;
+    wait_cycles(2000);
+    expect_that(lock, "service_train: lock held in service");
+
+    // Two slips in lock
+    while (!u_cdr.u_lock.judge) wait_cycles(1);
+    @(negedge clk_dsp);
+    phase_push  = 2;
+    push_cycles = PI_STEPS;
+    while (lock && waited < 2 * LOCK_BLOCKS) begin
+      wait_cycles(1);
+      waited++;
+    end
+    report_kinds($sformatf("%s, two UI in lock", label));
+    expect_that(kind_seen[LOCKED_FIRST] == 1 && kind_seen[LOCKED_TRAIN] == 1,
+                "service_train: two UI give two slips in lock, the second in a train");
+    expect_that(!lock, "service_train: loss of lock follows the slips");
+
+    // Kept out of lock
+    wait_train_span(64);
+    push_one_slip("service_train, isolated", 2, FREE_FIRST);
+    wait_cycles(200);
+    push_one_slip("service_train, other side", -2, FREE_OTHER);
+
+    // Frequency change
+    wait_train_span(64);
+    expect_that(!lock, "service_train: lock still 0 before the change");
+    seen_before = kind_seen[FREE_FIRST];
+    channel.ppm = TRAIN_PPM;
+    changed_at  = cycle;
+    while (kind_seen[FREE_FIRST] == seen_before && cycle - changed_at < LOCK_BLOCKS) wait_cycles(1);
+    expect_that(kind_seen[FREE_FIRST] == seen_before + 1 && !kind_last_aided,
+                "service_train: the first slip of the train is kept from F");
+    seen_before = kind_seen[FREE_TRAIN];
+    while (kind_seen[FREE_TRAIN] == seen_before && cycle - changed_at < LOCK_BLOCKS) wait_cycles(1);
+    expect_that(kind_seen[FREE_TRAIN] == seen_before + 1 && kind_last_aided,
+                "service_train: the second slip of the train steps F");
+    wait_lock(T_ACQ, lock_time);
+    target = -TRAIN_PPM * 1.0e-6 * LANES * PI_STEPS;
+    $display("%s: lock %0d cycles after the change to %0.0f ppm, f %0.4f codes per cycle (channel %0.4f)",
+             label, (lock_time >= 0) ? cycle - changed_at : -1, TRAIN_PPM, real'(freq) / 65536.0,
+             target);
+    report_kinds(label);
+    expect_that(lock_time >= 0, $sformatf(
+                "service_train: lock within %0d cycles of the train's second slip", T_ACQ));
+    expect_that(freq_off(target) < TRAIN_F_TOLERANCE, $sformatf(
+                "service_train: f within %0.2f codes per cycle of the channel", TRAIN_F_TOLERANCE));
+    expect_that(kind_aided[LOCKED_FIRST] + kind_aided[LOCKED_TRAIN] + kind_aided[FREE_FIRST]
+                + kind_aided[FREE_OTHER] == 0, "service_train: no slip outside a train steps F");
+    @(negedge clk_dsp);
+    cdr_service = 1'b0;
+    cdr_scale = 1'b0;
+  endtask
+
+  // A change of the line's frequency in the tracking gear and in service, as in TRACK, then a
+  // re-acquisition as the sequencer runs it: the acquisition gear once lock has fallen, lock
+  // within T_ACQ, the tracking gear again and the data at one delay.
+  task automatic test_service_freq_step(real from_ppm, real to_ppm);
+    /*verilator no_inline_task*/
+    string  label = $sformatf("service_freq_step %0.0f to %0.0f ppm", from_ppm, to_ppm);
+    longint lock_time;
+    longint changed_at;
+    longint fell_at;
+    real    target = -to_ppm * 1.0e-6 * LANES * PI_STEPS;
+
+    sj_ui = 0.1;
+    data_at_flip = 1'b1;
+    cdr_scale = 1'b1;
+    start_loop(0, from_ppm, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, $sformatf("%s: lock at the first frequency", label));
+    if (lock_time < 0) return;
+    flip_to(tracking_set());
+    @(negedge clk_dsp);
+    cdr_service = 1'b1;
+    wait_cycles(3000);
+    expect_that(lock, $sformatf("%s: lock held in service", label));
+
+    channel.ppm = to_ppm;
+    changed_at  = cycle;
+    while (lock && cycle - changed_at < 3 * LOCK_BLOCKS) wait_cycles(1);
+    fell_at = cycle;
+    expect_that(!lock, $sformatf("%s: loss of lock after the change", label));
+    flip_to(taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    $display("%s: lock fell %0d cycles after the change and returned %0d cycles after the fall, f %0.4f codes per cycle (channel %0.4f)",
+             label, fell_at - changed_at, (lock_time >= 0) ? cycle - fell_at : -1,
+             real'(freq) / 65536.0, target);
+    report_kinds(label);
+    expect_that(lock_time >= 0 && cycle - fell_at <= T_ACQ, $sformatf(
+                "%s: lock within %0d cycles of its fall", label, T_ACQ));
+    expect_that(kind_aided[FREE_TRAIN] > 0, $sformatf("%s: slips of the train step F", label));
+    if (lock_time < 0) return;
+
+    flip_to(tracking_set());
+    wait_cycles(1000);
+    sink = new(tx);
+    sink.report_errors = 1'b0;
+    sink.max_search_blocks = 4000;
+    wait_cycles(3000);
+    $display("%s: %0d symbol errors in %0d symbols, %0d sink slips in the tracking gear", label,
+             sink.symbol_errors, sink.symbols, sink.slips);
+    expect_that(lock, $sformatf("%s: lock held in the tracking gear", label));
+    expect_that(freq_off(target) < TRAIN_F_TOLERANCE, $sformatf(
+                "%s: f within %0.2f codes per cycle of the channel", label, TRAIN_F_TOLERANCE));
+    expect_that(sink.aligned && sink.symbol_errors == 0 && sink.slips == 0, $sformatf(
+                "%s: decisions in the tracking gear: aligned %0d, %0d errors, %0d slips", label,
+                sink.aligned, sink.symbol_errors, sink.slips));
     @(negedge clk_dsp);
     cdr_service = 1'b0;
     cdr_scale = 1'b0;
@@ -1504,6 +1743,9 @@ module stg_cdr_tb;
       "slip": test_slip();
       "hold": test_hold();
       "service": test_service();
+      "service_train": test_service_train();
+      "service_freq_step_p200_m100": test_service_freq_step(200.0, -100.0);
+      "service_freq_step_m200_p100": test_service_freq_step(-200.0, 100.0);
       "track_jitter": test_track_jitter(0.0);
       "track_jitter_p200": test_track_jitter(200.0);
       "track_jitter_m200": test_track_jitter(-200.0);
