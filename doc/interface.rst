@@ -1239,16 +1239,40 @@ was found on. It is counted, drives the aid and appears on the ``slip_late`` or
 ``slip_early`` output one cycle after block n is at the loop filter input, unless it is
 masked. A slip is masked when, on the cycle block n is at the loop filter input, a ramp is
 on or ended fewer than ``CDR_ESCAPE_DELAY`` = 32 cycles before. A masked slip has no
-effect. Slips are counted in both gears and in manual mode. The aid acts only when
-``faid_en`` of block n's set is 1 (acquisition gear), the loop is not in manual mode and
-``cdr_service`` is 0 on the cycle block n is at the loop filter input. In TRACK, and in a
-REACQUIRE entered from it, ``f`` has been trained on the line, and a slip there comes from
-a closed eye (a line level step closes it on the level alone until the AGC has followed),
-not from a frequency error, so it is counted and ends lock but never steps ``f``. This also
-covers TRACK before its GEAR commit has flipped. After a loss of signal the line can return
-at another frequency, so a REACQUIRE entered from the AGC state keeps the aid. A change of
-the line's frequency without a loss of signal is not followed in service: REACQUIRE then
-expires into FAIL, and software starts a new bring-up.
+effect. Slips are counted in both gears and in manual mode. The cycle of a slip is the
+cycle block n is at the loop filter input, and every condition on the aid below is taken
+on that cycle. The aid acts only when ``faid_en`` of block n's set is 1 (acquisition gear)
+and the loop is not in manual mode, and in service only on a slip train.
+
+The clock recovery keeps the side of the last unmasked slip and its age in cycles. On the
+edge that ends the cycle of a slip, the side becomes that of the slip and the age 1. On
+every other edge the age counts up until it saturates at ``CDR_SLIP_TRAIN`` = 1,024, also
+on cycles without a block taken in. Every unmasked slip sets them, in every state, gear and
+mode, whether or not it steps ``f``. The DSP reset saturates the age, which stands for no
+last slip. A slip continues a train when, on its cycle and before its own update, the last
+slip was on the same side and the age is below ``CDR_SLIP_TRAIN``, that is when the two
+slips are at most 1,023 cycles apart.
+
+With ``cdr_service`` 0 every slip steps ``f`` as above. With ``cdr_service`` 1 a slip
+steps ``f`` only if the ``lock`` output is 0 on its cycle and the slip continues a train.
+A slip on the judging cycle of a window that raises lock therefore sees lock 0, and one on
+the judging cycle of a window that ends lock sees lock 1. The first slip of a train, a slip
+after one on the other side and any slip while lock is 1 are counted and end lock but do
+not step ``f``.
+
+In TRACK, and in a REACQUIRE entered from it, ``f`` has been trained on the line. A line
+level step closes the eye on the level alone until the AGC has followed, and the closed run
+is then judged on the signs of noise, which counts a slip about half the time. An isolated
+false slip never steps ``f``, whether lock is 1 or 0, but two on one side within
+``CDR_SLIP_TRAIN`` cycles with lock 0 step ``f`` once. A frequency error of e codes per
+cycle slips one UI every 128 / e cycles, all on one side: every 1,028 cycles at half an aid
+step (the residue the aid leaves to the loop) and every 21 cycles at 300 ppm and 160 lanes.
+A REACQUIRE entered from TRACK therefore follows a change of the line's frequency within
+the rated ±300 ppm once its acquisition gear has flipped. In the clock-recovery testbench
+at 160 lanes with the reset lock settings, lock returns 4,096 to 5,120 cycles after its
+fall (``cdr_*160_service_freq_step``). The rule also covers TRACK before its GEAR commit
+has flipped. A REACQUIRE entered from the AGC state has ``cdr_service`` 0 and aids every
+slip, because after a loss of signal the line can return at any frequency.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -2292,8 +2316,9 @@ band (see `AGC`_), so that the gain set in the AGC state holds through TRACK unl
 level moves. Two outputs tell the clock recovery that the link is in service (see `Clock
 recovery`_). ``cdr_scale``, 1 in TRACK and REACQUIRE and in every state once the sequencer
 is trained, turns on the SR detector's second sum. ``cdr_service``, 1 in TRACK and in a
-REACQUIRE entered from TRACK by a loss of lock, keeps slips from the frequency aid and
-applies the level hold to the escape. It is 0 in a REACQUIRE entered from the AGC state.
+REACQUIRE entered from TRACK by a loss of lock, keeps slips from the frequency aid unless
+they form a train out of lock, and applies the level hold to the escape. It is 0 in a
+REACQUIRE entered from the AGC state.
 
 Each state counts its cycles from the edge it is entered on with a 16-bit timer. A timer
 ``t`` expires on the cycle the count reaches ``t`` (a value of 0 expires on the first

@@ -609,6 +609,12 @@ Features
      - ``cdr_*_acquire_*``, ``cdr_*_escape``, ``cdr_*_slip``, ``cdr_*_hold``,
        ``cdr_*_track_jitter*``, ``cdr_*_track_gear``, ``*160_cdr_*``
      - ``stg_cdr_chk``; ``c_cdr_*``
+   * - clock recovery in service: slips kept from the aid in lock, isolated and after a
+       slip on the other side, the aid on a slip train, and a change of the line's frequency
+       followed by a re-acquisition
+     - ``cdr_*32_service``, ``cdr_*32_service_train``, ``cdr_*160_service_freq_step``
+     - ``a_slip_train``, ``a_service_aid_off``, ``a_integrator_recurrence``;
+       ``c_cdr_service_*``
    * - adaptation: order, correlation, leakage, holds, freeze, tags and flips, convergence
      - ``adapt_*_random``, ``adapt_*_flips``, ``adapt_*_rails``, ``adapt_conv_*``,
        ``*_adapt_*``; the convergence rules in bring-up from the nominal preset on the
@@ -719,6 +725,12 @@ own.
        ``c_cdr_gear_shift_locked``, ``c_cdr_gear_shift_ramp``
      - the gear read by the loop changes within 32 cycles of a wrap in each direction,
        while locked, and during an escape ramp
+   * - 
+     - ``c_cdr_service_slip_kept``, ``c_cdr_service_train_first``,
+       ``c_cdr_service_slip_aided``
+     - in service with the acquisition gear, a slip in lock, a slip out of lock that starts a
+       train (both kept from ``f``) and a slip out of lock that continues a train and steps
+       ``f``
    * - ``stg_hist_cov`` (``stg_hist``)
      - ``c_hist_read_counting``, ``c_hist_read_same_bin``, ``c_hist_read_deferred``,
        ``c_hist_read_waits``, ``c_hist_read_clearing``, ``c_hist_deferred_merge``
@@ -869,6 +881,7 @@ passes) prove rows equivalent and run outside CI.
    "M40", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
    "M41", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
    "M42", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
+   "M43", "``stg_cdr``", "killed by ``cdr_sr32_service_train``"
 
 M06 and M29 left the table with the lines they changed. M27 is waived: the reset value of
 ``previous_valid_1`` meets only ``valid[1]``, which is also reset, so the window valid is 0
