@@ -11,7 +11,7 @@ module stg_cdr
     stg_set_if.stage sets,
     input logic cdr_hold,  // every block counts as invalid for the loop
     input logic cdr_scale,  // SR detector takes the main-cursor correction
-    input logic cdr_service,  // link in service: aid on slip trains only, level hold on the escape
+    input logic cdr_service,  // link in service: aid on slip trains only, holds on the escape
     input logic [VGA_W-1:0] vga_code,
     output logic [PI_W-1:0] pi_code,
     output logic lock,
@@ -35,11 +35,11 @@ module stg_cdr
   ctrl_grp_t ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
   gear_grp_t gear;
-  logic late;
-  logic early;
-  logic train;
   logic aid_late;
   logic aid_early;
+  logic train_hold;
+  logic lock_rise;
+  logic gain_change;
   logic signed [PMAX_SHIFT+8:0] ramp;
   logic ramp_apply;
   logic signed [PD_W-1:0] pd_loop;
@@ -88,13 +88,17 @@ module stg_cdr
       .manual(ctrl.cdr_manual),
       .escape(escape),
       .escape_tag(escape_tag),
-      .late(late),
-      .early(early),
+      .service(cdr_service),
+      .lock(lock),
+      .lock_rise(lock_rise),
+      .gain_change(gain_change),
       .ramp(ramp),
       .ramp_apply(ramp_apply),
       .slip_late(slip_late),
       .slip_early(slip_early),
-      .train(train)
+      .aid_late(aid_late),
+      .aid_early(aid_early),
+      .train_hold(train_hold)
   );
 
   // LOCK
@@ -111,19 +115,18 @@ module stg_cdr
       .freq(freq),
       .service(cdr_service),
       .vga_code(vga_code),
+      .train_hold(train_hold),
       .escape(escape),
       .escape_tag(escape_tag),
       .lock(lock),
+      .lock_rise(lock_rise),
+      .gain_change(gain_change),
       .level_hold(level_hold)
   );
 
   // LOOP FILTER
   // The ramp alone moves theta beyond f, so the detector at the false zero cannot hold it back
-  assign pd_loop   = ramp_apply ? '0 : pd_in;
-
-  // In service only a slip out of lock that continues a train steps F
-  assign aid_late  = late && (!cdr_service || (!lock && train));
-  assign aid_early = early && (!cdr_service || (!lock && train));
+  assign pd_loop = ramp_apply ? '0 : pd_in;
 
   stg_cdr_loop u_loop (
       .clk_dsp(clk_dsp),

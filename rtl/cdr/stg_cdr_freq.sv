@@ -15,13 +15,17 @@ module stg_cdr_freq
     input logic manual,
     input logic escape,  // judged window asks for a ramp
     input logic escape_tag,
-    output logic late,  // unmasked slips classified when the stage 3 block is taken in
-    output logic early,
+    input logic service,  // cdr_service of the sequencer
+    input logic lock,
+    input logic lock_rise,  // lock is 1 after this edge and 0 before it
+    input logic gain_change,  // vga_code differs from its value of the previous cycle
     output logic signed [PMAX_SHIFT+8:0] ramp,  // r, in theta fraction units
     output logic ramp_apply,  // the loop filter ignores pd_in of this block
     output logic slip_late,
     output logic slip_early,
-    output logic train  // the slip of this cycle follows one on its side within CDR_SLIP_TRAIN
+    output logic aid_late,  // slips passed to the aid, which faid_en then gates
+    output logic aid_early,
+    output logic train_hold  // live train that has stepped F or holds two slips
 );
 
   localparam int unsigned HISTORY = CDR_EYE_BLOCKS - 1;
@@ -40,6 +44,12 @@ module stg_cdr_freq
     SIDE_EARLY = 2'd1,
     SIDE_LATE  = 2'd2
   } side_e;
+
+  typedef enum logic [1:0] {
+    TRAIN_NONE = 2'd0,
+    TRAIN_ONE  = 2'd1,
+    TRAIN_MANY = 2'd2
+  } train_e;
 
   typedef logic signed [SIDE_SUM_W-1:0] side_sum_t;
 
@@ -74,8 +84,10 @@ module stg_cdr_freq
   logic [AGE_W-1:0] mask_count;
 
   // Train state
-  logic last_late;  // side of the last unmasked slip
-  logic [TRAIN_AGE_W-1:0] last_age;  // cycles since it, saturating at TRAIN_SPAN
+  train_e train_count;
+  logic train_aided;  // a slip of the train has stepped F
+  logic train_late;  // side of the last slip of the train
+  logic [TRAIN_AGE_W-1:0] train_age;  // cycles since that slip, saturating at TRAIN_SPAN
 
   logic [EYE_SUM_W-1:0] window;  // W of the stage 3 block
   logic below_open;
@@ -95,10 +107,20 @@ module stg_cdr_freq
   logic late_slip;
   logic early_slip;
   logic masked;
+  logic late;  // unmasked slips classified when the stage 3 block is taken in
+  logic early;
+
+  logic train_update;
+  logic train_live;
+  logic train_continues;
+  logic train_due;
+  logic aid_gate;
+  logic stepped;
 
   logic ramp_stop_flip;
   logic ramp_stop_open;
   logic ramp_end;
+  logic ramp_start;
 
   // EYE SUM
   assign window = history_sum + EYE_SUM_W'(closed);
@@ -222,18 +244,40 @@ module stg_cdr_freq
   end
 
   // SLIP TRAIN
-  // The age is 1 on the cycle after a slip and saturates, so TRAIN_SPAN also stands for no slip
-  assign train = (last_age != TRAIN_SPAN) && ((late && last_late) || (early && !last_late));
+  assign train_update = (late || early) && !manual;
+  assign train_live = (train_count != TRAIN_NONE) && (train_age != TRAIN_SPAN);
+  assign train_continues = train_live && (train_aided || (late == train_late));
+  assign train_due = train_aided || (train_count == TRAIN_MANY);
+  assign train_hold = train_live && train_due;
 
+  // AID GATE
+  assign aid_gate = !service || (!lock && train_continues && train_due);
+  assign aid_late = late && aid_gate;
+  assign aid_early = early && aid_gate;
+  assign stepped = faid_en && aid_gate;
+
+  // A slip on the edge of a clear wins, and every clear tests the state before the edge
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
-      last_late <= 1'b0;
-      last_age  <= TRAIN_SPAN;
-    end else if (late || early) begin
-      last_late <= late;
-      last_age  <= TRAIN_AGE_W'(1);
-    end else if (last_age != TRAIN_SPAN) begin
-      last_age <= last_age + 1'b1;
+      train_count <= TRAIN_NONE;
+      train_aided <= 1'b0;
+      train_late  <= 1'b0;
+      train_age   <= TRAIN_SPAN;
+    end else if (train_update) begin
+      train_count <= train_continues ? TRAIN_MANY : TRAIN_ONE;
+      train_aided <= (train_continues && train_aided) || stepped;
+      train_late  <= late;
+      train_age   <= TRAIN_AGE_W'(1);
+    end else begin
+      if (!train_aided && (gain_change || ramp_start)) begin
+        train_count <= TRAIN_NONE;
+      end
+      if (gain_change || lock_rise) begin
+        train_aided <= 1'b0;
+      end
+      if (train_age != TRAIN_SPAN) begin
+        train_age <= train_age + 1'b1;
+      end
     end
   end
 
@@ -242,6 +286,7 @@ module stg_cdr_freq
   assign ramp_stop_open = ramp_on && take && (ramp_age >= ESCAPE_DELAY) && eye_next;
   assign ramp_apply = ramp_on && take && !ramp_stop_flip && !ramp_stop_open;
   assign ramp_end = ramp_stop_flip || ramp_stop_open;
+  assign ramp_start = !ramp_on && escape;
   assign ramp = ramp_apply ? (PMAX_SHIFT + 9)'({esc_step, {PMAX_SHIFT{1'b0}}}) : '0;
 
   always_ff @(posedge clk_dsp) begin
@@ -253,7 +298,7 @@ module stg_cdr_freq
     end else begin
       if (ramp_end) begin
         ramp_on <= 1'b0;
-      end else if (!ramp_on && escape) begin
+      end else if (ramp_start) begin
         ramp_on  <= 1'b1;
         ramp_tag <= escape_tag;
         ramp_age <= '0;

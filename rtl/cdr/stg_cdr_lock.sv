@@ -14,9 +14,12 @@ module stg_cdr_lock
     input logic signed [FREQ_W-1:0] freq,
     input logic service,  // cdr_service of the sequencer
     input logic [VGA_W-1:0] vga_code,
+    input logic train_hold,  // live slip train that keeps the ramp off in service
     output logic escape,
     output logic escape_tag,
     output logic lock,
+    output logic lock_rise,
+    output logic gain_change,  // vga_code moved on the last edge
     output logic level_hold
 );
 
@@ -72,6 +75,7 @@ module stg_cdr_lock
   logic good;
   logic bad;
   logic [GOOD_RUN_W-1:0] good_run;  // consecutive good windows before this one
+  logic lock_set;
 
   // Level hold
   logic [3:0] hold_window;  // agc_window of the stage 3 block's set
@@ -156,6 +160,8 @@ module stg_cdr_lock
   assign bad = (total_slips >= judge_ctrl.lol_slips) || eye_closed
              || (mean > ACC_W'(judge_ctrl.lol_pd_thr))
              || (drift > DRIFT_W'(judge_ctrl.lol_f_thr));
+  assign lock_set = judge && !bad && good && (good_run >= judge_ctrl.lock_good);
+  assign lock_rise = lock_set && !lock;
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -168,7 +174,7 @@ module stg_cdr_lock
         good_run <= '0;
         lock <= 1'b0;
       end else if (good) begin
-        if (good_run >= judge_ctrl.lock_good) begin
+        if (lock_set) begin
           lock <= 1'b1;
         end
         if (good_run != GOOD_RUN_MAX) begin
@@ -183,7 +189,8 @@ module stg_cdr_lock
   // LEVEL HOLD
   assign hold_window = sum_tag ? sets.set1.ctrl.agc_window : sets.set0.ctrl.agc_window;
   assign hold_log = HOLD_LOG_W'(hold_window) + HOLD_LOG_W'(CDR_LEVEL_HOLD_SHIFT);
-  assign level_change = (vga_code != vga_last) || (lock_last && !lock);
+  assign gain_change = vga_code != vga_last;
+  assign level_change = gain_change || (lock_last && !lock);
 
   always_ff @(posedge clk_dsp) begin
     if (!rst_dsp_n) begin
@@ -204,10 +211,10 @@ module stg_cdr_lock
   assign level_hold = hold_count != '0;
 
   // FALSE-LOCK ESCAPE
-  // In service, lock before the judgement or a running level hold keeps the ramp off
+  // In service, lock before the judgement, a running level hold or a live train keeps the ramp off
   assign escape_window = judge && no_slip && eye_closed && judge_gear.faid_en
                        && !judge_ctrl.cdr_manual && (judge_ctrl.esc_step != '0);
-  assign service_hold = service && (lock || level_hold);
+  assign service_hold = service && (lock || level_hold || train_hold);
   assign escape = escape_window && !service_hold;
   assign escape_tag = judge_tag;
 

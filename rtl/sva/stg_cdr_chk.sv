@@ -36,7 +36,8 @@ module stg_cdr_chk
     input logic signed [FREQ_W+FREQ_ACC_FRAC-1:0] integrator,
     input logic late,
     input logic early,
-    input logic train,
+    input logic aid_late,
+    input logic aid_early,
     input logic [PI_W-1:0] pi_code,
     input logic slip_late,
     input logic slip_early,
@@ -169,11 +170,27 @@ module stg_cdr_chk
   logic late_expected;
   logic early_expected;
 
-  // Slip trains, from the cycle of the last unmasked slip
+  // Slip trains: the state of a cycle follows from the state and the events of the cycle before
   longint cycles;  // since reset
-  longint last_slip_cycle;  // -1 before the first slip
-  logic last_slip_late;
-  logic train_expected;
+  int train_count_q;
+  int train_count;  // 0 none, 1, 2 for two or more
+  logic train_aided_q;
+  logic train_aided;
+  logic train_late_q;
+  logic train_late;
+  longint train_cycle_q;
+  longint train_cycle;  // cycle of the last slip of the train, -1 for none
+  logic updated_q;  // an updating slip on the previous cycle
+  logic continued_q;
+  logic stepped_q;
+  logic slip_late_q;
+  logic gain_change_q;  // vga_code moved on the edge before the previous cycle
+  logic ramp_on_q;
+  logic train_live;
+  logic train_continues;
+  logic train_due;
+  logic train_hold_expected;
+  logic aid_gate_expected;
   logic aid_late_expected;
   logic aid_early_expected;
 
@@ -321,26 +338,6 @@ module stg_cdr_chk
     end
   end
 
-  // SLIP TRAINS
-  assign train_expected = (last_slip_cycle >= 0) && (cycles - last_slip_cycle < longint'(CDR_SLIP_TRAIN))
-                        && (late ? last_slip_late : early && !last_slip_late);
-  assign aid_late_expected = late && (!cdr_service || (!lock && train_expected));
-  assign aid_early_expected = early && (!cdr_service || (!lock && train_expected));
-
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      cycles <= 0;
-      last_slip_cycle <= -1;
-      last_slip_late <= 1'b0;
-    end else begin
-      cycles <= cycles + 1;
-      if (late || early) begin
-        last_slip_cycle <= cycles;
-        last_slip_late  <= late;
-      end
-    end
-  end
-
   // LEVEL HOLD
   logic [VGA_W-1:0] vga_q;
   logic lock_q;
@@ -366,6 +363,60 @@ module stg_cdr_chk
     hold_count_q <= longint'(hold_count);
     late_q <= late;
     early_q <= early;
+  end
+
+  // SLIP TRAINS
+  always_comb begin
+    train_count = train_count_q;
+    train_aided = train_aided_q;
+    train_late  = train_late_q;
+    train_cycle = train_cycle_q;
+    if (updated_q) begin
+      train_count = continued_q ? 2 : 1;
+      train_aided = (continued_q && train_aided_q) || stepped_q;
+      train_late  = slip_late_q;
+      train_cycle = cycles - 1;
+    end else begin
+      if (!train_aided_q && (gain_change_q || (ramp_on && !ramp_on_q))) train_count = 0;
+      if (gain_change_q || (lock && !lock_q)) train_aided = 1'b0;
+    end
+  end
+
+  assign train_live = (train_count > 0) && (train_cycle >= 0)
+                    && (cycles - train_cycle < longint'(CDR_SLIP_TRAIN));
+  assign train_continues = train_live && (train_aided || (late == train_late));
+  assign train_due = train_aided || (train_count == 2);
+  assign train_hold_expected = train_live && train_due;
+  assign aid_gate_expected = !cdr_service || (!lock && train_continues && train_due);
+  assign aid_late_expected = late && aid_gate_expected;
+  assign aid_early_expected = early && aid_gate_expected;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      cycles <= 0;
+      train_count_q <= 0;
+      train_aided_q <= 1'b0;
+      train_late_q <= 1'b0;
+      train_cycle_q <= -1;
+      updated_q <= 1'b0;
+      continued_q <= 1'b0;
+      stepped_q <= 1'b0;
+      slip_late_q <= 1'b0;
+      gain_change_q <= 1'b0;
+      ramp_on_q <= 1'b0;
+    end else begin
+      cycles <= cycles + 1;
+      train_count_q <= train_count;
+      train_aided_q <= train_aided;
+      train_late_q <= train_late;
+      train_cycle_q <= train_cycle;
+      updated_q <= (late || early) && !ctrl.cdr_manual;
+      continued_q <= train_continues;
+      stepped_q <= gear.faid_en && aid_gate_expected;
+      slip_late_q <= late;
+      gain_change_q <= vga_code != vga_q;
+      ramp_on_q <= ramp_on;
+    end
   end
 
   // DETECTOR LATENCY
@@ -494,8 +545,9 @@ module stg_cdr_chk
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) ramp_on |-> masked);
 
   // SERVICE
-  a_slip_train :
-  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) train == train_expected);
+  a_train_aid :
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+    (aid_late == aid_late_expected) && (aid_early == aid_early_expected));
 
   a_service_aid_off :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
@@ -526,11 +578,12 @@ module stg_cdr_chk
 
   a_escape_held :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    !ramp_on && cdr_service && (lock || (hold_count != '0)) |=> !ramp_on);
+    !ramp_on && cdr_service && (lock || (hold_count != '0) || train_hold_expected) |=> !ramp_on);
 
   a_escape_free :
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-    !ramp_on && escape_window && !(cdr_service && (lock || (hold_count != '0))) |=> ramp_on);
+    !ramp_on && escape_window
+      && !(cdr_service && (lock || (hold_count != '0) || train_hold_expected)) |=> ramp_on);
 
 endmodule
 
@@ -566,9 +619,10 @@ bind stg_cdr stg_cdr_chk #(
     .manual(u_loop.manual),
     .freq(freq),
     .integrator(u_loop.integrator),
-    .late(late),
-    .early(early),
-    .train(train),
+    .late(u_freq.late),
+    .early(u_freq.early),
+    .aid_late(aid_late),
+    .aid_early(aid_early),
     .pi_code(pi_code),
     .slip_late(slip_late),
     .slip_early(slip_early),

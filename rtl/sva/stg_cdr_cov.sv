@@ -17,7 +17,12 @@ module stg_cdr_cov
     input logic                 manual,
     input logic                 late,
     input logic                 early,
-    input logic                 train,
+    input logic                 train_live,
+    input logic                 train_continues,
+    input logic                 train_due,
+    input logic                 train_aided,
+    input logic                 gain_change,
+    input logic                 level_hold,
     input logic                 ramp_on,
     input logic                 escape_window,
     input logic                 escape
@@ -93,11 +98,21 @@ module stg_cdr_cov
   c_cdr_service_slip_kept :
   cover property (cdr_service && (late || early) && lock && gear.faid_en && !manual);
   c_cdr_service_train_first :
-  cover property (cdr_service && (late || early) && !lock && !train && gear.faid_en && !manual);
+  cover property (cdr_service && (late || early) && !lock && !train_continues && gear.faid_en
+                  && !manual);
+  c_cdr_service_train_second :
+  cover property (cdr_service && (late || early) && !lock && train_continues && !train_due
+                  && gear.faid_en && !manual);
   c_cdr_service_slip_aided :
-  cover property (cdr_service && (late || early) && !lock && train && gear.faid_en && !manual);
+  cover property (cdr_service && (late || early) && !lock && train_continues && train_due
+                  && gear.faid_en && !manual);
+  c_cdr_train_gain_clear :
+  cover property (gain_change && train_live && !train_aided && !((late || early) && !manual));
   c_cdr_service_escape_held :
   cover property (escape_window && !ramp_on && !escape);
+  c_cdr_service_escape_train :
+  cover property (escape_window && !ramp_on && cdr_service && !lock && !level_hold
+                  && train_live && train_due);
 
 endmodule
 
@@ -115,9 +130,14 @@ bind stg_cdr stg_cdr_cov #(
     .correction_nonzero(u_pd.correction_2 != '0),
     .cdr_service(cdr_service),
     .manual(ctrl.cdr_manual),
-    .late(late),
-    .early(early),
-    .train(train),
+    .late(u_freq.late),
+    .early(u_freq.early),
+    .train_live(u_freq.train_live),
+    .train_continues(u_freq.train_continues),
+    .train_due(u_freq.train_due),
+    .train_aided(u_freq.train_aided),
+    .gain_change(gain_change),
+    .level_hold(level_hold),
     .ramp_on(u_freq.ramp_on),
     .escape_window(u_lock.escape_window),
     .escape(escape)
