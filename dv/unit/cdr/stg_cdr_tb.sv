@@ -791,15 +791,18 @@ module stg_cdr_tb;
   endtask
 
   // SLIP TRAINS IN SERVICE
-  // Every slip classified while cdr_service is 1 is sorted by the bench's own reading of the
-  // rule, and the aid it gave F is compared with the rule: only a slip with lock 0 whose last
-  // slip was on its side fewer than CDR_SLIP_TRAIN cycles before steps F.
+  // The bench keeps its own train count, aided flag, side and last slip cycle from what it
+  // drives and sees, sorts every slip classified while cdr_service is 1 by them, and compares
+  // the aid the slip gave F with the rule.
   typedef enum int {
     LOCKED_FIRST,
     LOCKED_TRAIN,
     FREE_FIRST,
-    FREE_OTHER,  // the last slip was on the other side, within the span
-    FREE_TRAIN,
+    FREE_OTHER,  // an unaided live train on the other side
+    FREE_SECOND,
+    FREE_THIRD,  // third or later of an unaided train
+    FREE_AIDED,  // an aided train, same side
+    FREE_TURN,  // an aided train, other side
     SLIP_KINDS
   } slip_kind_e;
 
@@ -808,28 +811,61 @@ module stg_cdr_tb;
   int kind_last = -1;  // kind of the last slip in service
   bit kind_last_aided = 1'b0;
   longint train_clock = 0;
-  longint train_last = -1;  // train_clock of the last slip, -1 for none since reset
-  bit train_last_late = 1'b0;
+  int train_count = 0;  // 0 none, 1, 2 for two or more
+  bit train_aided = 1'b0;
+  bit train_late = 1'b0;
+  longint train_last = -1;  // train_clock of the last slip of the train
+  bit train_slip_q = 1'b0;  // events of the previous cycle
+  bit train_continues_q = 1'b0;
+  bit train_stepped_q = 1'b0;
+  bit train_slip_late_q = 1'b0;
+  bit gain_change_q = 1'b0;
+  logic [VGA_W-1:0] train_vga_seen = 6'd32;
+  bit lock_seen = 1'b0;
+  bit ramp_seen = 1'b0;
   int slip_kind_q = -1;  // the slip of the previous cycle, in service
   bit aid_due_q = 1'b0;
+  int gain_clears = 0;  // unaided live trains ended by a gain change
+  int train_held_windows = 0;  // in service, lock 0 and no level hold: held by the train alone
 
   function automatic string kind_name(int kind);
     case (kind)
       LOCKED_FIRST: return "lock 1, first of a train";
       LOCKED_TRAIN: return "lock 1, in a train";
       FREE_FIRST: return "lock 0, first of a train";
-      FREE_OTHER: return "lock 0, after a slip on the other side";
-      FREE_TRAIN: return "lock 0, in a train";
+      FREE_OTHER: return "lock 0, after an unaided train on the other side";
+      FREE_SECOND: return "lock 0, second of a train";
+      FREE_THIRD: return "lock 0, third of a train";
+      FREE_AIDED: return "lock 0, aided train, same side";
+      FREE_TURN: return "lock 0, aided train, other side";
       default: return "none";
     endcase
   endfunction
 
+  function automatic bit kind_due(int kind);
+    return kind == FREE_THIRD || kind == FREE_AIDED || kind == FREE_TURN;
+  endfunction
+
+  function automatic bit train_live(longint at);
+    return train_count > 0 && train_last >= 0 && at - train_last < CDR_SLIP_TRAIN;
+  endfunction
+
   always @(posedge clk_dsp) begin
     bit aided;
-    bit recent;
     bit same;
+    bit continues;
+    bit due;
+    bit slip;
     if (!rst_dsp_n) begin
-      train_last  = -1;
+      train_count = 0;
+      train_aided = 1'b0;
+      train_late = 1'b0;
+      train_last = -1;
+      train_slip_q = 1'b0;
+      gain_change_q = 1'b0;
+      train_vga_seen = 6'd32;
+      lock_seen = 1'b0;
+      ramp_seen = 1'b0;
       slip_kind_q = -1;
     end else begin
       if (slip_kind_q >= 0) begin
@@ -843,18 +879,44 @@ module stg_cdr_tb;
                          aided, aid_due_q));
       end
       slip_kind_q = -1;
-      if (u_cdr.late || u_cdr.early) begin
-        recent = (train_last >= 0) && (train_clock - train_last < CDR_SLIP_TRAIN);
-        same = recent && (u_cdr.late == train_last_late);
-        if (cdr_service) begin
-          if (lock) slip_kind_q = same ? LOCKED_TRAIN : LOCKED_FIRST;
-          else if (same) slip_kind_q = FREE_TRAIN;
-          else slip_kind_q = recent ? FREE_OTHER : FREE_FIRST;
-          aid_due_q = (slip_kind_q == FREE_TRAIN) && u_cdr.gear.faid_en && !u_cdr.ctrl.cdr_manual;
+
+      // State of this cycle
+      if (train_slip_q) begin
+        train_count = train_continues_q ? 2 : 1;
+        train_aided = (train_continues_q && train_aided) || train_stepped_q;
+        train_late  = train_slip_late_q;
+        train_last  = train_clock - 1;
+      end else begin
+        if (!train_aided && (gain_change_q || (u_cdr.u_freq.ramp_on && !ramp_seen))) begin
+          if (gain_change_q && train_live(train_clock - 1)) gain_clears++;
+          train_count = 0;
         end
-        train_last = train_clock;
-        train_last_late = u_cdr.late;
+        if (gain_change_q || (lock && !lock_seen)) train_aided = 1'b0;
       end
+      due = train_aided || train_count == 2;
+      if (cdr_service && !lock && !level_hold && train_live(train_clock) && due
+          && u_cdr.u_lock.escape_window && !u_cdr.u_freq.ramp_on)
+        train_held_windows++;
+
+      // Slip of this cycle
+      slip = u_cdr.u_freq.late || u_cdr.u_freq.early;
+      same = u_cdr.u_freq.late == train_late;
+      continues = train_live(train_clock) && (train_aided || same);
+      if (slip && cdr_service) begin
+        if (lock) slip_kind_q = continues ? LOCKED_TRAIN : LOCKED_FIRST;
+        else if (!continues) slip_kind_q = train_live(train_clock) ? FREE_OTHER : FREE_FIRST;
+        else if (train_aided) slip_kind_q = same ? FREE_AIDED : FREE_TURN;
+        else slip_kind_q = (train_count == 2) ? FREE_THIRD : FREE_SECOND;
+        aid_due_q = kind_due(slip_kind_q) && u_cdr.gear.faid_en && !u_cdr.ctrl.cdr_manual;
+      end
+      train_slip_q = slip && !u_cdr.ctrl.cdr_manual;
+      train_continues_q = continues;
+      train_stepped_q = u_cdr.gear.faid_en && (!cdr_service || (!lock && continues && due));
+      train_slip_late_q = u_cdr.u_freq.late;
+      gain_change_q = cdr_vga_code != train_vga_seen;
+      train_vga_seen = cdr_vga_code;
+      lock_seen = lock;
+      ramp_seen = u_cdr.u_freq.ramp_on;
       train_clock++;
     end
   end
@@ -863,6 +925,10 @@ module stg_cdr_tb;
     for (int kind = 0; kind < SLIP_KINDS; kind++)
     $display("%s: slips %s: %0d, %0d of them stepped F", label, kind_name(kind), kind_seen[kind],
              kind_aided[kind]);
+  endfunction
+
+  function automatic int aided_train_slips();
+    return kind_aided[FREE_THIRD] + kind_aided[FREE_AIDED] + kind_aided[FREE_TURN];
   endfunction
 
   // One UI of channel phase at 2 codes per cycle, then the cycles up to its slip
@@ -895,11 +961,14 @@ module stg_cdr_tb;
   endtask
 
   // Acquisition gear and cdr_service 1 at 0 ppm. Two UI at the start of a lock window give two
-  // late slips with lock 1. After the fall of lock, an isolated slip, one on the other side and
-  // the first of a train from a 300 ppm change are kept from F, and from the second slip of the
-  // train the aid follows the change until lock returns.
+  // slips with lock 1. After the fall of lock, pushed slips give an isolated one, one after the
+  // other side, a train whose third slip steps F and whose next slip on the other side is aided,
+  // and a train that a gain change ends after its second slip. A 300 ppm change is then
+  // followed from the third slip of its train. Last, with 128-block windows and a short level
+  // hold, a train of two holds the escape on a closed eye until it dies.
   localparam real TRAIN_PPM = 300.0;
   localparam real TRAIN_F_TOLERANCE = 0.1;  // codes per cycle, after lock
+  localparam real TRAIN_CLOSING_NOISE = 40.0;
 
   task automatic test_service_train();
     /*verilator no_inline_task*/
@@ -908,7 +977,11 @@ module stg_cdr_tb;
     longint waited = 0;
     longint changed_at;
     int     seen_before;
+    int     clears_before;
+    int     ramp_before;
     real    target;
+    real    noise;
+    set_t   short_windows = taps_set(1'b0);
 
     cdr_scale = 1'b1;
     start_loop(eye_centre(), 0.0, taps_set(1'b0));
@@ -940,6 +1013,31 @@ module stg_cdr_tb;
     wait_cycles(200);
     push_one_slip("service_train, other side", -2, FREE_OTHER);
 
+    // Third slip steps F, and the aided train turns
+    wait_train_span(64);
+    push_one_slip("service_train, train of three", 2, FREE_FIRST);
+    wait_cycles(200);
+    push_one_slip("service_train, train of three", 2, FREE_SECOND);
+    wait_cycles(200);
+    push_one_slip("service_train, train of three", 2, FREE_THIRD);
+    expect_that(kind_last_aided, "service_train: the third slip of the train steps F");
+    push_one_slip("service_train, aided train", -2, FREE_TURN);
+    expect_that(kind_last_aided, "service_train: the aided train continues on the other side");
+
+    // A gain change ends an unaided train
+    wait_train_span(64);
+    push_one_slip("service_train, gain change", 2, FREE_FIRST);
+    wait_cycles(200);
+    push_one_slip("service_train, gain change", 2, FREE_SECOND);
+    clears_before = gain_clears;
+    wait_cycles(100);
+    @(negedge clk_dsp);
+    cdr_vga_code = cdr_vga_code + 1'b1;
+    wait_cycles(100);
+    expect_that(gain_clears == clears_before + 1, "service_train: the gain change ends the train");
+    push_one_slip("service_train, after the gain change", 2, FREE_FIRST);
+    expect_that(!kind_last_aided, "service_train: the slip after the gain change is kept");
+
     // Frequency change
     wait_train_span(64);
     expect_that(!lock, "service_train: lock still 0 before the change");
@@ -949,10 +1047,10 @@ module stg_cdr_tb;
     while (kind_seen[FREE_FIRST] == seen_before && cycle - changed_at < LOCK_BLOCKS) wait_cycles(1);
     expect_that(kind_seen[FREE_FIRST] == seen_before + 1 && !kind_last_aided,
                 "service_train: the first slip of the train is kept from F");
-    seen_before = kind_seen[FREE_TRAIN];
-    while (kind_seen[FREE_TRAIN] == seen_before && cycle - changed_at < LOCK_BLOCKS) wait_cycles(1);
-    expect_that(kind_seen[FREE_TRAIN] == seen_before + 1 && kind_last_aided,
-                "service_train: the second slip of the train steps F");
+    seen_before = kind_seen[FREE_THIRD];
+    while (kind_seen[FREE_THIRD] == seen_before && cycle - changed_at < LOCK_BLOCKS) wait_cycles(1);
+    expect_that(kind_seen[FREE_THIRD] == seen_before + 1 && kind_last_aided,
+                "service_train: the third slip of the train steps F");
     wait_lock(T_ACQ, lock_time);
     target = -TRAIN_PPM * 1.0e-6 * LANES * PI_STEPS;
     $display("%s: lock %0d cycles after the change to %0.0f ppm, f %0.4f codes per cycle (channel %0.4f)",
@@ -960,14 +1058,58 @@ module stg_cdr_tb;
              target);
     report_kinds(label);
     expect_that(lock_time >= 0, $sformatf(
-                "service_train: lock within %0d cycles of the train's second slip", T_ACQ));
+                "service_train: lock within %0d cycles of the change's first slip", T_ACQ));
     expect_that(freq_off(target) < TRAIN_F_TOLERANCE, $sformatf(
                 "service_train: f within %0.2f codes per cycle of the channel", TRAIN_F_TOLERANCE));
-    expect_that(kind_aided[LOCKED_FIRST] + kind_aided[LOCKED_TRAIN] + kind_aided[FREE_FIRST]
-                + kind_aided[FREE_OTHER] == 0, "service_train: no slip outside a train steps F");
+    if (lock_time < 0) return;
+
+    // Escape held by a live train
+    short_windows.ctrl.lock_window = 4'd7;
+    short_windows.ctrl.agc_window = 4'd0;
+    flip_to(short_windows);
+    wait_cycles(1000);
+    push_one_slip_any("service_train, short windows", 2);
+    while (lock) wait_cycles(1);
+    push_one_slip("service_train, short windows", 2, FREE_SECOND);
+    ramp_before = ramp_cycles;
+    train_held_windows = 0;
+    noise = channel.noise_rms;
+    channel.noise_rms = TRAIN_CLOSING_NOISE;
+    wait_train_span(0);
+    $display("%s: %0d windows held by the train alone, %0d ramp cycles while it lived", label,
+             train_held_windows, ramp_cycles - ramp_before);
+    expect_that(train_held_windows > 0, "service_train: a live train of two holds the escape");
+    expect_that(ramp_cycles == ramp_before, "service_train: no ramp while the train lives");
+    waited = 0;
+    while (ramp_cycles == ramp_before && waited < 4 * LOCK_BLOCKS) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_that(ramp_cycles > ramp_before, "service_train: a ramp starts once the train has died");
+    channel.noise_rms = noise;
+    wait_lock(3 * T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "service_train: lock after the closed eye");
     @(negedge clk_dsp);
     cdr_service = 1'b0;
     cdr_scale = 1'b0;
+  endtask
+
+  // One pushed slip in service of any kind
+  task automatic push_one_slip_any(string label, int push);
+    /*verilator no_inline_task*/
+    int seen_before = 0;
+    longint waited = 0;
+    foreach (kind_seen[kind]) seen_before += kind_seen[kind];
+    @(negedge clk_dsp);
+    phase_push  = push;
+    push_cycles = PI_STEPS / 2;
+    while (kind_seen.sum() == seen_before && waited < 400) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("%s: slip (%s) %0d cycles after the push, F stepped %0d, lock %0d", label,
+             kind_name(kind_last), waited, kind_last_aided, lock);
+    expect_that(kind_seen.sum() == seen_before + 1, $sformatf("%s: the push gives one slip", label));
   endtask
 
   // A change of the line's frequency in the tracking gear and in service, as in TRACK, then a
@@ -1007,7 +1149,7 @@ module stg_cdr_tb;
     report_kinds(label);
     expect_that(lock_time >= 0 && cycle - fell_at <= T_ACQ, $sformatf(
                 "%s: lock within %0d cycles of its fall", label, T_ACQ));
-    expect_that(kind_aided[FREE_TRAIN] > 0, $sformatf("%s: slips of the train step F", label));
+    expect_that(aided_train_slips() > 0, $sformatf("%s: slips of the train step F", label));
     if (lock_time < 0) return;
 
     flip_to(tracking_set());
@@ -1364,8 +1506,8 @@ module stg_cdr_tb;
       end
       if (at_eye_thr >= 0 && at_eye_thr != int'(u_cdr.closed)) trace_mismatches++;
       $display("BLOCK %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d%s", cycle, u_cdr.take,
-               u_cdr.sum_tag, u_cdr.pd_in, u_cdr.closed, u_cdr.u_freq.eye_next, u_cdr.late,
-               u_cdr.early, u_cdr.ramp_apply, (pi != null) ? eye_distance() : 0, u_cdr.freq,
+               u_cdr.sum_tag, u_cdr.pd_in, u_cdr.closed, u_cdr.u_freq.eye_next, u_cdr.u_freq.late,
+               u_cdr.u_freq.early, u_cdr.ramp_apply, (pi != null) ? eye_distance() : 0, u_cdr.freq,
                counts);
     end
   end
