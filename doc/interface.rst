@@ -1244,35 +1244,75 @@ cycle block n is at the loop filter input, and every condition on the aid below 
 on that cycle. The aid acts only when ``faid_en`` of block n's set is 1 (acquisition gear)
 and the loop is not in manual mode, and in service only on a slip train.
 
-The clock recovery keeps the side of the last unmasked slip and its age in cycles. On the
-edge that ends the cycle of a slip, the side becomes that of the slip and the age 1. On
-every other edge the age counts up until it saturates at ``CDR_SLIP_TRAIN`` = 1,024, also
-on cycles without a block taken in. Every unmasked slip sets them, in every state, gear and
-mode, whether or not it steps ``f``. The DSP reset saturates the age, which stands for no
-last slip. A slip continues a train when, on its cycle and before its own update, the last
-slip was on the same side and the age is below ``CDR_SLIP_TRAIN``, that is when the two
-slips are at most 1,023 cycles apart.
+A slip updates the slip train state below when it is unmasked and block n's set has
+``cdr_manual`` 0, in every state, gear and lock and in and out of service. A masked slip and
+a slip in manual mode leave the state as it is.
 
-With ``cdr_service`` 0 every slip steps ``f`` as above. With ``cdr_service`` 1 a slip
-steps ``f`` only if the ``lock`` output is 0 on its cycle and the slip continues a train.
+.. list-table:: Slip train state
+   :header-rows: 1
+
+   * - register
+     - bits
+     - reset
+     - meaning
+   * - ``K``
+     - 2
+     - 0
+     - slips in the train: 0 (none), 1, or 2 for two or more
+   * - ``A``
+     - 1
+     - 0
+     - a slip of the train has stepped ``f``
+   * - ``S``
+     - 1
+     - early
+     - side of the last slip of the train
+   * - ``G``
+     - 11
+     - 1,024
+     - age of that slip in cycles
+
+``G`` is 1 on the edge that ends the cycle of an updating slip. On every other edge it
+counts up until it saturates at ``CDR_SLIP_TRAIN`` = 1,024, also on cycles without a block
+taken in (``cdr_hold``, invalid blocks). The train is live when ``K`` > 0 and ``G`` < 1,024,
+so two slips continue a train only when they are at most 1,023 cycles apart. Every test
+below uses the state on the slip's cycle, before its own update.
+
+An updating slip continues the train when the train is live and ``A`` = 1 or its side is
+``S``. With ``cdr_service`` 0 it steps ``f`` as above. With ``cdr_service`` 1 it steps
+``f`` only if the ``lock`` output is 0, it continues the train, and ``A`` = 1 or ``K`` = 2.
 A slip on the judging cycle of a window that raises lock therefore sees lock 0, and one on
-the judging cycle of a window that ends lock sees lock 1. The first slip of a train, a slip
-after one on the other side and any slip while lock is 1 are counted and end lock but do
-not step ``f``.
+the judging cycle of a window that ends lock sees lock 1. A slip steps ``f`` when the aid
+term is applied to the integrator, whether or not ``f`` then meets its clamp. On the edge
+that ends its cycle the slip sets ``S`` to its side and ``G`` to 1. If it continues the
+train, ``K`` becomes 2 and ``A`` is set when the slip steps ``f``. Otherwise ``K`` becomes
+1 and ``A`` is 1 only when the slip steps ``f``.
+
+Three events clear part of the state. Each is tested on the state before its edge, and an
+updating slip on the same edge wins, so the clear is then dropped.
+
+* On the edge after an edge at which ``vga_code`` changes (the edge the level hold loads
+  on), ``K`` becomes 0 if ``A`` is 0, and otherwise ``A`` becomes 0.
+* On the edge at which lock rises, ``A`` becomes 0.
+* On the edge at which an escape ramp starts, ``K`` becomes 0 if ``A`` is 0.
 
 In TRACK, and in a REACQUIRE entered from it, ``f`` has been trained on the line. A line
 level step closes the eye on the level alone until the AGC has followed, and the closed run
-is then judged on the signs of noise, which counts a slip about half the time. An isolated
-false slip never steps ``f``, whether lock is 1 or 0, but two on one side within
-``CDR_SLIP_TRAIN`` cycles with lock 0 step ``f`` once. A frequency error of e codes per
-cycle slips one UI every 128 / e cycles, all on one side: every 1,028 cycles at half an aid
-step (the residue the aid leaves to the loop) and every 21 cycles at 300 ppm and 160 lanes.
-A REACQUIRE entered from TRACK therefore follows a change of the line's frequency within
-the rated ±300 ppm once its acquisition gear has flipped. In the clock-recovery testbench
-at 160 lanes with the reset lock settings, lock returns 4,096 to 5,120 cycles after its
-fall (``cdr_*160_service_freq_step``). The rule also covers TRACK before its GEAR commit
-has flipped. A REACQUIRE entered from the AGC state has ``cdr_service`` 0 and aids every
-slip, because after a loss of signal the line can return at any frequency.
+is then judged on the signs of noise, which counts a slip about half the time. In service
+an isolated false slip and a pair never step ``f``. Three on one side, each within 1,023
+cycles of the one before, with lock 0 and no gain change between them, step ``f`` once.
+Each gain change of the follow ends a train that has not stepped ``f``. A frequency error of
+e codes per cycle slips one UI every 128 / e cycles, all on one side: every 1,028 cycles at
+half an aid step (the residue the aid leaves to the loop) and every 21 cycles at 300 ppm and
+160 lanes. Once a train has stepped ``f`` it is aided on either side, so an overshoot is
+corrected from its first slip, and a gain change or the rise of lock takes it back to the
+third-slip rule. A REACQUIRE entered from TRACK therefore follows a change of the line's
+frequency within the rated ±300 ppm once its acquisition gear has flipped. In the
+clock-recovery testbench at 160 lanes with the reset lock settings, lock returns 4,096 to
+5,120 cycles after its fall (``cdr_*160_service_freq_step``). The rule also covers TRACK
+before its GEAR commit has flipped. A REACQUIRE entered from the AGC state has
+``cdr_service`` 0 and aids every slip, because after a loss of signal the line can return
+at any frequency.
 
 Lock detector
 ~~~~~~~~~~~~~
@@ -1344,8 +1384,9 @@ False-lock escape
 
 A window judged with ``faid_en`` = 1, ``cdr_manual`` = 0 and ``esc_step`` != 0 in the set
 of its last block, no slip and ``closed > lock_eye_thr`` starts an escape ramp on the
-edge that ends the judging cycle, unless one is on or the level hold below applies. The ramp remembers that set's tag and
-counts its blocks. While it is on, for each block at the loop filter input:
+edge that ends the judging cycle, unless one is on or a service hold below applies. The
+ramp remembers that set's tag and counts its blocks. While it is on, for each block at the
+loop filter input:
 
 * a block whose tag differs from the ramp's (a flip, which includes a gear shift), or
   whose set has ``cdr_manual`` = 1 or ``faid_en`` = 0, ends the ramp and gets ``r = 0``;
@@ -1367,7 +1408,8 @@ The clock recovery also reads ``vga_code``. Its level hold count (20 bits, reset
 reset value 6). It loads on the edge after every edge at which ``vga_code`` changes and on
 the edge after the edge at which lock falls, and otherwise counts down to 0. While
 ``cdr_service`` is 1 on the judging cycle, a window judged with lock at 1 (so the window
-that ends lock too) or with the count above 0 starts no ramp, and the adaptation engine
+that ends lock too), with the count above 0, or with a live slip train that has ``A`` = 1 or
+``K`` = 2 (see `Eye runs and cycle slips`_) starts no ramp, and the adaptation engine
 holds as with ``adapt_run`` at 0 on every cycle on which ``cdr_service`` is 1 and the count
 is above 0.
 
@@ -2316,9 +2358,10 @@ band (see `AGC`_), so that the gain set in the AGC state holds through TRACK unl
 level moves. Two outputs tell the clock recovery that the link is in service (see `Clock
 recovery`_). ``cdr_scale``, 1 in TRACK and REACQUIRE and in every state once the sequencer
 is trained, turns on the SR detector's second sum. ``cdr_service``, 1 in TRACK and in a
-REACQUIRE entered from TRACK by a loss of lock, keeps slips from the frequency aid unless
-they form a train out of lock, and applies the level hold to the escape. It is 0 in a
-REACQUIRE entered from the AGC state.
+REACQUIRE entered from TRACK by a loss of lock, lets a slip step the frequency only within
+a slip train out of lock, from its third slip or once the train has stepped it, and holds
+the escape on lock, the level hold and such a train. It is 0 in a REACQUIRE entered from
+the AGC state.
 
 Each state counts its cycles from the edge it is entered on with a 16-bit timer. A timer
 ``t`` expires on the cycle the count reaches ``t`` (a value of 0 expires on the first

@@ -609,12 +609,13 @@ Features
      - ``cdr_*_acquire_*``, ``cdr_*_escape``, ``cdr_*_slip``, ``cdr_*_hold``,
        ``cdr_*_track_jitter*``, ``cdr_*_track_gear``, ``*160_cdr_*``
      - ``stg_cdr_chk``; ``c_cdr_*``
-   * - clock recovery in service: slips kept from the aid in lock, isolated and after a
-       slip on the other side, the aid on a slip train, and a change of the line's frequency
-       followed by a re-acquisition
+   * - clock recovery in service: slips kept from the aid in lock, isolated, after a slip
+       on the other side and as the second of a train, the aid from the third slip and on
+       either side once a train is aided, a train ended by a gain change, the escape held by
+       a live train, and a change of the line's frequency followed by a re-acquisition
      - ``cdr_*32_service``, ``cdr_*32_service_train``, ``cdr_*160_service_freq_step``
-     - ``a_slip_train``, ``a_service_aid_off``, ``a_integrator_recurrence``;
-       ``c_cdr_service_*``
+     - ``a_train_aid``, ``a_escape_held``, ``a_escape_free``, ``a_service_aid_off``,
+       ``a_integrator_recurrence``; ``c_cdr_service_*``, ``c_cdr_train_gain_clear``
    * - adaptation: order, correlation, leakage, holds, freeze, tags and flips, convergence
      - ``adapt_*_random``, ``adapt_*_flips``, ``adapt_*_rails``, ``adapt_conv_*``,
        ``*_adapt_*``; the convergence rules in bring-up from the nominal preset on the
@@ -727,10 +728,12 @@ own.
        while locked, and during an escape ramp
    * - 
      - ``c_cdr_service_slip_kept``, ``c_cdr_service_train_first``,
-       ``c_cdr_service_slip_aided``
-     - in service with the acquisition gear, a slip in lock, a slip out of lock that starts a
-       train (both kept from ``f``) and a slip out of lock that continues a train and steps
-       ``f``
+       ``c_cdr_service_train_second``, ``c_cdr_service_slip_aided``,
+       ``c_cdr_train_gain_clear``, ``c_cdr_service_escape_train``
+     - in service with the acquisition gear, a slip in lock, a slip out of lock kept as the
+       first or the second of a train, an aided slip out of lock, a gain change that ends a
+       live train with ``A`` = 0, and an escape window held by a live train alone (lock 0,
+       no level hold)
    * - ``stg_hist_cov`` (``stg_hist``)
      - ``c_hist_read_counting``, ``c_hist_read_same_bin``, ``c_hist_read_deferred``,
        ``c_hist_read_waits``, ``c_hist_read_clearing``, ``c_hist_deferred_merge``
