@@ -610,6 +610,13 @@ Features
      - ``cdr_*_acquire_*``, ``cdr_*_escape``, ``cdr_*_slip``, ``cdr_*_hold``,
        ``cdr_*_track_jitter*``, ``cdr_*_track_gear``, ``*160_cdr_*``
      - ``stg_cdr_chk``; ``c_cdr_*``
+   * - clock recovery in service: slips kept from the aid in lock, isolated, after a slip
+       on the other side and as the second of a train, the aid from the third slip and on
+       either side once a train is aided, a train ended by a gain change, the escape held by
+       a live train, and a change of the line's frequency followed by a re-acquisition
+     - ``cdr_*32_service``, ``cdr_*32_service_train``, ``cdr_*160_service_freq_step``
+     - ``a_train_aid``, ``a_escape_held``, ``a_escape_free``, ``a_service_aid_off``,
+       ``a_integrator_recurrence``; ``c_cdr_service_*``, ``c_cdr_train_gain_clear``
    * - adaptation: order, correlation, leakage, holds, freeze, tags and flips, convergence
      - ``adapt_*_random``, ``adapt_*_flips``, ``adapt_*_rails``, ``adapt_conv_*``,
        ``*_adapt_*``; the convergence rules in bring-up from the nominal preset on the
@@ -720,6 +727,14 @@ own.
        ``c_cdr_gear_shift_locked``, ``c_cdr_gear_shift_ramp``
      - the gear read by the loop changes within 32 cycles of a wrap in each direction,
        while locked, and during an escape ramp
+   * - 
+     - ``c_cdr_service_slip_kept``, ``c_cdr_service_train_first``,
+       ``c_cdr_service_train_second``, ``c_cdr_service_slip_aided``,
+       ``c_cdr_train_gain_clear``, ``c_cdr_service_escape_train``
+     - in service with the acquisition gear, a slip in lock, a slip out of lock kept as the
+       first or the second of a train, an aided slip out of lock, a gain change that ends a
+       live train with ``A`` = 0, and an escape window held by a live train alone (lock 0,
+       no level hold)
    * - ``stg_hist_cov`` (``stg_hist``)
      - ``c_hist_read_counting``, ``c_hist_read_same_bin``, ``c_hist_read_deferred``,
        ``c_hist_read_waits``, ``c_hist_read_clearing``, ``c_hist_deferred_merge``
@@ -870,6 +885,7 @@ passes) prove rows equivalent and run outside CI.
    "M40", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
    "M41", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
    "M42", "``stg_seq``", "killed by ``sr32_seq_los_sr``"
+   "M43", "``stg_cdr``", "killed by ``cdr_sr32_service_train``"
 
 M06 and M29 left the table with the lines they changed. M27 is waived: the reset value of
 ``previous_valid_1`` meets only ``valid[1]``, which is also reset, so the window valid is 0

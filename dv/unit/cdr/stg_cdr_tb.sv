@@ -722,8 +722,8 @@ module stg_cdr_tb;
     service_q <= cdr_service;
   end
 
-  // Acquisition gear with cdr_service 1: a slip is counted and ends lock but never steps F,
-  // and the fall of lock loads the level hold. Then from a false zero a level hold kept
+  // Acquisition gear with cdr_service 1: a slip in lock is counted and ends lock but does not
+  // step F, and the fall of lock loads the level hold. Then from a false zero a level hold kept
   // loaded by VGA steps holds every escape window, and the ramp starts once it runs out.
   task automatic test_service();
     /*verilator no_inline_task*/
@@ -759,7 +759,7 @@ module stg_cdr_tb;
         slips_late_seen - late_before, fell_at >= 0, service_aid_cycles, adapt_hold_cycles);
     expect_that(slips_late_seen - late_before >= 1, "service: the push is counted as a late slip");
     expect_that(fell_at >= 0, "service: loss of lock follows the slip");
-    expect_that(service_aid_cycles == 0, "service: no slip steps F while cdr_service is 1");
+    expect_that(service_aid_cycles == 0, "service: the slip in lock does not step F");
     expect_that(adapt_hold_cycles >= HOLD_CYCLES, $sformatf(
                 "service: adapt_hold for the %0d cycles of the hold after the fall of lock",
                 HOLD_CYCLES));
@@ -785,6 +785,387 @@ module stg_cdr_tb;
              ramp_cycles);
     expect_that(ramp_cycles > 0, "service: the ramp starts once the hold has run out");
     expect_that(lock_time >= 0, "service: lock from the false zero after the hold");
+    @(negedge clk_dsp);
+    cdr_service = 1'b0;
+    cdr_scale = 1'b0;
+  endtask
+
+  // SLIP TRAINS IN SERVICE
+  // The bench keeps its own train count, aided flag, side and last slip cycle from what it
+  // drives and sees, sorts every slip classified while cdr_service is 1 by them, and compares
+  // the aid the slip gave F with the rule.
+  typedef enum int {
+    LOCKED_FIRST,
+    LOCKED_TRAIN,
+    FREE_FIRST,
+    FREE_OTHER,  // an unaided live train on the other side
+    FREE_SECOND,
+    FREE_THIRD,  // third or later of an unaided train
+    FREE_AIDED,  // an aided train, same side
+    FREE_TURN,  // an aided train, other side
+    SLIP_KINDS
+  } slip_kind_e;
+
+  int kind_seen[SLIP_KINDS] = '{default: 0};
+  int kind_aided[SLIP_KINDS] = '{default: 0};
+  int kind_last = -1;  // kind of the last slip in service
+  bit kind_last_aided = 1'b0;
+  longint train_clock = 0;
+  int train_count = 0;  // 0 none, 1, 2 for two or more
+  bit train_aided = 1'b0;
+  bit train_late = 1'b0;
+  longint train_last = -1;  // train_clock of the last slip of the train
+  bit train_slip_q = 1'b0;  // events of the previous cycle
+  bit train_continues_q = 1'b0;
+  bit train_stepped_q = 1'b0;
+  bit train_slip_late_q = 1'b0;
+  bit gain_change_q = 1'b0;
+  logic [VGA_W-1:0] train_vga_seen = 6'd32;
+  bit lock_seen = 1'b0;
+  bit ramp_seen = 1'b0;
+  int slip_kind_q = -1;  // the slip of the previous cycle, in service
+  bit aid_due_q = 1'b0;
+  int gain_clears = 0;  // unaided live trains ended by a gain change
+  int train_held_windows = 0;  // in service, lock 0 and no level hold: held by the train alone
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      LOCKED_FIRST: return "lock 1, first of a train";
+      LOCKED_TRAIN: return "lock 1, in a train";
+      FREE_FIRST: return "lock 0, first of a train";
+      FREE_OTHER: return "lock 0, after an unaided train on the other side";
+      FREE_SECOND: return "lock 0, second of a train";
+      FREE_THIRD: return "lock 0, third of a train";
+      FREE_AIDED: return "lock 0, aided train, same side";
+      FREE_TURN: return "lock 0, aided train, other side";
+      default: return "none";
+    endcase
+  endfunction
+
+  function automatic bit kind_due(int kind);
+    return kind == FREE_THIRD || kind == FREE_AIDED || kind == FREE_TURN;
+  endfunction
+
+  function automatic bit train_live(longint at);
+    return train_count > 0 && train_last >= 0 && at - train_last < CDR_SLIP_TRAIN;
+  endfunction
+
+  always @(posedge clk_dsp) begin
+    bit aided;
+    bit same;
+    bit continues;
+    bit due;
+    bit slip;
+    if (!rst_dsp_n) begin
+      train_count = 0;
+      train_aided = 1'b0;
+      train_late = 1'b0;
+      train_last = -1;
+      train_slip_q = 1'b0;
+      gain_change_q = 1'b0;
+      train_vga_seen = 6'd32;
+      lock_seen = 1'b0;
+      ramp_seen = 1'b0;
+      slip_kind_q = -1;
+    end else begin
+      if (slip_kind_q >= 0) begin
+        aided = u_cdr.u_loop.aid_3 != '0;
+        kind_seen[slip_kind_q]++;
+        kind_aided[slip_kind_q] += aided;
+        kind_last = slip_kind_q;
+        kind_last_aided = aided;
+        if (aided != aid_due_q)
+          fail($sformatf("slip (%s) in service: aid %0d, expected %0d", kind_name(slip_kind_q),
+                         aided, aid_due_q));
+      end
+      slip_kind_q = -1;
+
+      // State of this cycle
+      if (train_slip_q) begin
+        train_count = train_continues_q ? 2 : 1;
+        train_aided = (train_continues_q && train_aided) || train_stepped_q;
+        train_late  = train_slip_late_q;
+        train_last  = train_clock - 1;
+      end else begin
+        if (!train_aided && (gain_change_q || (u_cdr.u_freq.ramp_on && !ramp_seen))) begin
+          if (gain_change_q && train_live(train_clock - 1)) gain_clears++;
+          train_count = 0;
+        end
+        if (gain_change_q || (lock && !lock_seen)) train_aided = 1'b0;
+      end
+      due = train_aided || train_count == 2;
+      if (cdr_service && !lock && !level_hold && train_live(train_clock) && due
+          && u_cdr.u_lock.escape_window && !u_cdr.u_freq.ramp_on)
+        train_held_windows++;
+
+      // Slip of this cycle
+      slip = u_cdr.u_freq.late || u_cdr.u_freq.early;
+      same = u_cdr.u_freq.late == train_late;
+      continues = train_live(train_clock) && (train_aided || same);
+      if (slip && cdr_service) begin
+        if (lock) slip_kind_q = continues ? LOCKED_TRAIN : LOCKED_FIRST;
+        else if (!continues) slip_kind_q = train_live(train_clock) ? FREE_OTHER : FREE_FIRST;
+        else if (train_aided) slip_kind_q = same ? FREE_AIDED : FREE_TURN;
+        else slip_kind_q = (train_count == 2) ? FREE_THIRD : FREE_SECOND;
+        aid_due_q = kind_due(slip_kind_q) && u_cdr.gear.faid_en && !u_cdr.ctrl.cdr_manual;
+      end
+      train_slip_q = slip && !u_cdr.ctrl.cdr_manual;
+      train_continues_q = continues;
+      train_stepped_q = u_cdr.gear.faid_en && (!cdr_service || (!lock && continues && due));
+      train_slip_late_q = u_cdr.u_freq.late;
+      gain_change_q = cdr_vga_code != train_vga_seen;
+      train_vga_seen = cdr_vga_code;
+      lock_seen = lock;
+      ramp_seen = u_cdr.u_freq.ramp_on;
+      train_clock++;
+    end
+  end
+
+  function automatic void report_kinds(string label);
+    for (int kind = 0; kind < SLIP_KINDS; kind++)
+    $display("%s: slips %s: %0d, %0d of them stepped F", label, kind_name(kind), kind_seen[kind],
+             kind_aided[kind]);
+  endfunction
+
+  function automatic int aided_train_slips();
+    return kind_aided[FREE_THIRD] + kind_aided[FREE_AIDED] + kind_aided[FREE_TURN];
+  endfunction
+
+  // One UI of channel phase at 2 codes per cycle, then the cycles up to its slip
+  task automatic push_one_slip(string label, int push, int kind_expected);
+    /*verilator no_inline_task*/
+    int seen_before = kind_seen[kind_expected];
+    longint waited = 0;
+    @(negedge clk_dsp);
+    phase_push  = push;
+    push_cycles = PI_STEPS / 2;
+    while (kind_seen[kind_expected] == seen_before && waited < 400) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("%s: slip (%s) %0d cycles after the push, F stepped %0d, lock %0d", label,
+             kind_name(kind_last), waited, kind_last_aided, lock);
+    expect_that(kind_seen[kind_expected] == seen_before + 1, $sformatf(
+                "%s: the push gives one slip, %s", label, kind_name(kind_expected)));
+    expect_that(!lock, $sformatf("%s: lock stays 0", label));
+  endtask
+
+  function automatic real freq_off(real target);
+    real offset = real'(freq) / 65536.0 - target;
+    return (offset < 0.0) ? -offset : offset;
+  endfunction
+
+  task automatic wait_train_span(int margin);
+    /*verilator no_inline_task*/
+    while (train_clock - train_last < CDR_SLIP_TRAIN + margin) wait_cycles(1);
+  endtask
+
+  // Acquisition gear and cdr_service 1 at 0 ppm. Two UI at the start of a lock window give two
+  // slips with lock 1. After the fall of lock, pushed slips give an isolated one, one after the
+  // other side, a train whose third slip steps F and whose next slip on the other side is aided,
+  // and a train that a gain change ends after its second slip. A 300 ppm change is then
+  // followed from the third slip of its train. Last, with 128-block windows and a short level
+  // hold, a train of two holds the escape on a closed eye until it dies.
+  localparam real TRAIN_PPM = 300.0;
+  localparam real TRAIN_F_TOLERANCE = 0.1;  // codes per cycle, after lock
+  localparam real TRAIN_CLOSING_NOISE = 40.0;
+
+  task automatic test_service_train();
+    /*verilator no_inline_task*/
+    string  label = "service_train";
+    longint lock_time;
+    longint waited = 0;
+    longint changed_at;
+    int     seen_before;
+    int     clears_before;
+    int     ramp_before;
+    real    target;
+    real    noise;
+    set_t   short_windows = taps_set(1'b0);
+
+    cdr_scale = 1'b1;
+    start_loop(eye_centre(), 0.0, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "service_train: lock at the eye");
+    if (lock_time < 0) return;
+    @(negedge clk_dsp);
+    cdr_service = 1'b1;
+    wait_cycles(2000);
+    expect_that(lock, "service_train: lock held in service");
+
+    // Two slips in lock
+    while (!u_cdr.u_lock.judge) wait_cycles(1);
+    @(negedge clk_dsp);
+    phase_push  = 2;
+    push_cycles = PI_STEPS;
+    while (lock && waited < 2 * LOCK_BLOCKS) begin
+      wait_cycles(1);
+      waited++;
+    end
+    report_kinds($sformatf("%s, two UI in lock", label));
+    expect_that(kind_seen[LOCKED_FIRST] == 1 && kind_seen[LOCKED_TRAIN] == 1,
+                "service_train: two UI give two slips in lock, the second in a train");
+    expect_that(!lock, "service_train: loss of lock follows the slips");
+
+    // Kept out of lock
+    wait_train_span(64);
+    push_one_slip("service_train, isolated", 2, FREE_FIRST);
+    wait_cycles(200);
+    push_one_slip("service_train, other side", -2, FREE_OTHER);
+
+    // Third slip steps F, and the aided train turns
+    wait_train_span(64);
+    push_one_slip("service_train, train of three", 2, FREE_FIRST);
+    wait_cycles(200);
+    push_one_slip("service_train, train of three", 2, FREE_SECOND);
+    wait_cycles(200);
+    push_one_slip("service_train, train of three", 2, FREE_THIRD);
+    expect_that(kind_last_aided, "service_train: the third slip of the train steps F");
+    push_one_slip("service_train, aided train", -2, FREE_TURN);
+    expect_that(kind_last_aided, "service_train: the aided train continues on the other side");
+
+    // A gain change ends an unaided train
+    wait_train_span(64);
+    push_one_slip("service_train, gain change", 2, FREE_FIRST);
+    wait_cycles(200);
+    push_one_slip("service_train, gain change", 2, FREE_SECOND);
+    clears_before = gain_clears;
+    wait_cycles(100);
+    @(negedge clk_dsp);
+    cdr_vga_code = cdr_vga_code + 1'b1;
+    wait_cycles(100);
+    expect_that(gain_clears == clears_before + 1, "service_train: the gain change ends the train");
+    push_one_slip("service_train, after the gain change", 2, FREE_FIRST);
+    expect_that(!kind_last_aided, "service_train: the slip after the gain change is kept");
+
+    // Frequency change
+    wait_train_span(64);
+    expect_that(!lock, "service_train: lock still 0 before the change");
+    seen_before = kind_seen[FREE_FIRST];
+    channel.ppm = TRAIN_PPM;
+    changed_at  = cycle;
+    while (kind_seen[FREE_FIRST] == seen_before && cycle - changed_at < LOCK_BLOCKS) wait_cycles(1);
+    expect_that(kind_seen[FREE_FIRST] == seen_before + 1 && !kind_last_aided,
+                "service_train: the first slip of the train is kept from F");
+    seen_before = kind_seen[FREE_THIRD];
+    while (kind_seen[FREE_THIRD] == seen_before && cycle - changed_at < LOCK_BLOCKS) wait_cycles(1);
+    expect_that(kind_seen[FREE_THIRD] == seen_before + 1 && kind_last_aided,
+                "service_train: the third slip of the train steps F");
+    wait_lock(T_ACQ, lock_time);
+    target = -TRAIN_PPM * 1.0e-6 * LANES * PI_STEPS;
+    $display("%s: lock %0d cycles after the change to %0.0f ppm, f %0.4f codes per cycle (channel %0.4f)",
+             label, (lock_time >= 0) ? cycle - changed_at : -1, TRAIN_PPM, real'(freq) / 65536.0,
+             target);
+    report_kinds(label);
+    expect_that(lock_time >= 0, $sformatf(
+                "service_train: lock within %0d cycles of the change's first slip", T_ACQ));
+    expect_that(freq_off(target) < TRAIN_F_TOLERANCE, $sformatf(
+                "service_train: f within %0.2f codes per cycle of the channel", TRAIN_F_TOLERANCE));
+    if (lock_time < 0) return;
+
+    // Escape held by a live train
+    short_windows.ctrl.lock_window = 4'd7;
+    short_windows.ctrl.agc_window = 4'd0;
+    flip_to(short_windows);
+    wait_cycles(1000);
+    push_one_slip_any("service_train, short windows", 2);
+    while (lock) wait_cycles(1);
+    push_one_slip("service_train, short windows", 2, FREE_SECOND);
+    ramp_before = ramp_cycles;
+    train_held_windows = 0;
+    noise = channel.noise_rms;
+    channel.noise_rms = TRAIN_CLOSING_NOISE;
+    wait_train_span(0);
+    $display("%s: %0d windows held by the train alone, %0d ramp cycles while it lived", label,
+             train_held_windows, ramp_cycles - ramp_before);
+    expect_that(train_held_windows > 0, "service_train: a live train of two holds the escape");
+    expect_that(ramp_cycles == ramp_before, "service_train: no ramp while the train lives");
+    waited = 0;
+    while (ramp_cycles == ramp_before && waited < 4 * LOCK_BLOCKS) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_that(ramp_cycles > ramp_before, "service_train: a ramp starts once the train has died");
+    channel.noise_rms = noise;
+    wait_lock(3 * T_ACQ, lock_time);
+    expect_that(lock_time >= 0, "service_train: lock after the closed eye");
+    @(negedge clk_dsp);
+    cdr_service = 1'b0;
+    cdr_scale = 1'b0;
+  endtask
+
+  // One pushed slip in service of any kind
+  task automatic push_one_slip_any(string label, int push);
+    /*verilator no_inline_task*/
+    int seen_before = 0;
+    longint waited = 0;
+    foreach (kind_seen[kind]) seen_before += kind_seen[kind];
+    @(negedge clk_dsp);
+    phase_push  = push;
+    push_cycles = PI_STEPS / 2;
+    while (kind_seen.sum() == seen_before && waited < 400) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("%s: slip (%s) %0d cycles after the push, F stepped %0d, lock %0d", label,
+             kind_name(kind_last), waited, kind_last_aided, lock);
+    expect_that(kind_seen.sum() == seen_before + 1, $sformatf("%s: the push gives one slip", label));
+  endtask
+
+  // A change of the line's frequency in the tracking gear and in service, as in TRACK, then a
+  // re-acquisition as the sequencer runs it: the acquisition gear once lock has fallen, lock
+  // within T_ACQ, the tracking gear again and the data at one delay.
+  task automatic test_service_freq_step(real from_ppm, real to_ppm);
+    /*verilator no_inline_task*/
+    string  label = $sformatf("service_freq_step %0.0f to %0.0f ppm", from_ppm, to_ppm);
+    longint lock_time;
+    longint changed_at;
+    longint fell_at;
+    real    target = -to_ppm * 1.0e-6 * LANES * PI_STEPS;
+
+    sj_ui = 0.1;
+    data_at_flip = 1'b1;
+    cdr_scale = 1'b1;
+    start_loop(0, from_ppm, taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    expect_that(lock_time >= 0, $sformatf("%s: lock at the first frequency", label));
+    if (lock_time < 0) return;
+    flip_to(tracking_set());
+    @(negedge clk_dsp);
+    cdr_service = 1'b1;
+    wait_cycles(3000);
+    expect_that(lock, $sformatf("%s: lock held in service", label));
+
+    channel.ppm = to_ppm;
+    changed_at  = cycle;
+    while (lock && cycle - changed_at < 3 * LOCK_BLOCKS) wait_cycles(1);
+    fell_at = cycle;
+    expect_that(!lock, $sformatf("%s: loss of lock after the change", label));
+    flip_to(taps_set(1'b0));
+    wait_lock(T_ACQ, lock_time);
+    $display("%s: lock fell %0d cycles after the change and returned %0d cycles after the fall, f %0.4f codes per cycle (channel %0.4f)",
+             label, fell_at - changed_at, (lock_time >= 0) ? cycle - fell_at : -1,
+             real'(freq) / 65536.0, target);
+    report_kinds(label);
+    expect_that(lock_time >= 0 && cycle - fell_at <= T_ACQ, $sformatf(
+                "%s: lock within %0d cycles of its fall", label, T_ACQ));
+    expect_that(aided_train_slips() > 0, $sformatf("%s: slips of the train step F", label));
+    if (lock_time < 0) return;
+
+    flip_to(tracking_set());
+    wait_cycles(1000);
+    sink = new(tx);
+    sink.report_errors = 1'b0;
+    sink.max_search_blocks = 4000;
+    wait_cycles(3000);
+    $display("%s: %0d symbol errors in %0d symbols, %0d sink slips in the tracking gear", label,
+             sink.symbol_errors, sink.symbols, sink.slips);
+    expect_that(lock, $sformatf("%s: lock held in the tracking gear", label));
+    expect_that(freq_off(target) < TRAIN_F_TOLERANCE, $sformatf(
+                "%s: f within %0.2f codes per cycle of the channel", label, TRAIN_F_TOLERANCE));
+    expect_that(sink.aligned && sink.symbol_errors == 0 && sink.slips == 0, $sformatf(
+                "%s: decisions in the tracking gear: aligned %0d, %0d errors, %0d slips", label,
+                sink.aligned, sink.symbol_errors, sink.slips));
     @(negedge clk_dsp);
     cdr_service = 1'b0;
     cdr_scale = 1'b0;
@@ -1125,8 +1506,8 @@ module stg_cdr_tb;
       end
       if (at_eye_thr >= 0 && at_eye_thr != int'(u_cdr.closed)) trace_mismatches++;
       $display("BLOCK %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d%s", cycle, u_cdr.take,
-               u_cdr.sum_tag, u_cdr.pd_in, u_cdr.closed, u_cdr.u_freq.eye_next, u_cdr.late,
-               u_cdr.early, u_cdr.ramp_apply, (pi != null) ? eye_distance() : 0, u_cdr.freq,
+               u_cdr.sum_tag, u_cdr.pd_in, u_cdr.closed, u_cdr.u_freq.eye_next, u_cdr.u_freq.late,
+               u_cdr.u_freq.early, u_cdr.ramp_apply, (pi != null) ? eye_distance() : 0, u_cdr.freq,
                counts);
     end
   end
@@ -1504,6 +1885,9 @@ module stg_cdr_tb;
       "slip": test_slip();
       "hold": test_hold();
       "service": test_service();
+      "service_train": test_service_train();
+      "service_freq_step_p200_m100": test_service_freq_step(200.0, -100.0);
+      "service_freq_step_m200_p100": test_service_freq_step(-200.0, 100.0);
       "track_jitter": test_track_jitter(0.0);
       "track_jitter_p200": test_track_jitter(200.0);
       "track_jitter_m200": test_track_jitter(-200.0);
