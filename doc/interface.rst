@@ -1343,9 +1343,13 @@ The clock recovery also reads ``vga_code``. Its level hold count (20 bits, reset
 reset value 6). It loads on the edge after every edge at which ``vga_code`` changes and on
 the edge after the edge at which lock falls, and otherwise counts down to 0. While
 ``cdr_service`` is 1 on the judging cycle, a window judged with lock at 1 (so the window
-that ends lock too) or with the count above 0 starts no ramp, and the adaptation engine
-holds as with ``adapt_run`` at 0 on every cycle on which ``cdr_service`` is 1 and the count
-is above 0.
+that ends lock too) or with the count above 0 starts no ramp, and on every cycle on which ``cdr_service`` is 1 and the count
+is above 0 the adaptation engine writes no FFE tap and no feedback tap. On such a cycle it
+writes a level only while the AGC's ``converging`` is 0 (no follow runs) and the eye state
+``E`` is 1, and then with the catch-up step: ``mu_level - ADAPT_LEVEL_CATCHUP`` for
+``mu_level`` of 4 or more, 2 for 3, and ``mu_level`` itself below 3, with
+``ADAPT_LEVEL_CATCHUP`` = 2. On every other such cycle it holds as with ``adapt_run`` at 0. A
+tap with j >= N still writes 0.
 
 A line level step closes the eye on the level alone. After -2 dB the AGC's first idle step
 comes 3 to 9 cycle windows after the step (a gated window still filling at the step can
@@ -1355,9 +1359,13 @@ the gaps between the steps of a follow, which are at most 5 windows with ``agc_d
 up to 3. In service ``agc_deadband`` must therefore be at most 3, and ``agc_window`` at most
 8, so that the hold and the follow fit in ``t_acq`` 8,192. With ``lock_window`` 0 the window
 judged on the cycle after lock falls sees neither lock nor the count, so it can start a
-ramp. Holding adaptation keeps the
-feedback tap, and with it the zero of the second sum, and the levels where they were while
-the gain is off. Outside service the escape and adaptation are unchanged.
+ramp. Holding the taps keeps the
+feedback tap, and with it the zero of the second sum, where it was while the gain is off.
+The levels catch up because a follow can end with the signal 0.5 dB from the level the levels
+were adapted at, and the level LMS alone moves an outer level about one code in 450 cycles. A +2 dB step that lands on levels 0.5 dB low puts the signal at 1.33 times the
+references, where about 8 percent of the decisions are wrong and the detector has no zero
+within 0.3 to 0.7 UI. The catch-up waits for the end of the follow, because levels that chase
+a moving gain are left behind it when a loss of lock stops adaptation. Outside service the escape and adaptation are unchanged.
 
 S-curve and eye of the nominal channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

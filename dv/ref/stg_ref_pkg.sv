@@ -881,6 +881,18 @@ package stg_ref_pkg;
   localparam int unsigned LEVEL_HOLD_W = 20;
   localparam int unsigned REF_LEVEL_HOLD_SHIFT = 4;
 
+  // Inside the level hold in service the taps and the feedback tap hold, and the levels step by
+  // mu_level less ADAPT_LEVEL_CATCHUP, but never by a smaller mu than min(mu_level, 2)
+  function automatic ctrl_grp_t level_catchup_ctrl(ctrl_grp_t ctrl);
+    ctrl_grp_t result = ctrl;
+    int catchup = int'(ADAPT_LEVEL_CATCHUP);
+    result.hold_tap = '1;
+    result.hold_fb = 1'b1;
+    if (int'(ctrl.mu_level) >= 2 * catchup) result.mu_level = 4'(int'(ctrl.mu_level) - catchup);
+    else if (int'(ctrl.mu_level) > catchup) result.mu_level = 4'(catchup);
+    return result;
+  endfunction
+
   // The count on the next edge. load is a change of vga_code or a fall of lock on the edge
   // before, and window the agc_window of the block at the loop filter input.
   function automatic logic [LEVEL_HOLD_W-1:0] level_hold_step(logic [LEVEL_HOLD_W-1:0] hold,
@@ -1190,6 +1202,8 @@ package stg_ref_pkg;
     stg_ref_adapt #(VARIANT) adapt;
     bit adapt_run;  // the engine's adapt_run input in the cycle ending with the next edge
     bit run_history[longint];
+    bit catchup_history[longint];  // levels alone adapt, with the catch-up step
+    bit converging_cycle;  // the AGC's converging in this cycle
     longint bound_checks;
     longint bound_hits;
     bit adapt_logging;
@@ -1271,6 +1285,7 @@ package stg_ref_pkg;
       offset_history.delete();
       adapt.reset();
       run_history.delete();
+      catchup_history.delete();
       for (int slice = 0; slice < SLICES; slice++) accumulator[slice] = 0;
       agc = agc_reset();
       loop = '0;
@@ -1686,6 +1701,7 @@ package stg_ref_pkg;
       stg_ref_block block;
       stg_ref_block previous;
       adapt_update_t update;
+      set_t visit_set;
       int window[];
       int carry;
       int low;
@@ -1696,8 +1712,11 @@ package stg_ref_pkg;
       previous = get(number - 1);
       carry = previous.ffe_valid ? previous.slicer_sym[LANES-1] : 0;
       run = run_history.exists(number + ADAPT_RUN_AT) ? run_history[number+ADAPT_RUN_AT] : 1'b1;
+      visit_set = set_of(block);
+      if (catchup_history.exists(number + ADAPT_RUN_AT) && catchup_history[number+ADAPT_RUN_AT])
+        visit_set.ctrl = level_catchup_ctrl(visit_set.ctrl);
       ffe_input(number, window);
-      update = adapt.visit(block.slicer_valid, block.tag, run, set_of(block), sets[work_tag], window,
+      update = adapt.visit(block.slicer_valid, block.tag, run, visit_set, sets[work_tag], window,
                            SPAN, LANES, block.slicer_sym, block.slicer_err, carry);
       if (!update.valid) return;
       if (adapt_logging) begin
@@ -1763,6 +1782,7 @@ package stg_ref_pkg;
       cdr_scale = seq.cdr_scale();
       cdr_service = seq.cdr_service();
       vga_cycle = agc.vga_code;
+      converging_cycle = agc.converging;
       seq.step(index, agc.signal_detect, lock.lock, sets[work_tag].ctrl, pending);
       if (flip) apply_flip();
       number = index;
@@ -1794,8 +1814,11 @@ package stg_ref_pkg;
         stage_decode(number - SLICER_READ);
       end
 
-      // Adaptation writes after every read of this edge. In service it holds with the level hold.
-      run_history[number] = adapt_run && !(cdr_service && level_hold != 0);
+      // Adaptation writes after every read of this edge. In service, inside the level hold, the
+      // levels alone adapt on an open eye once the AGC's follow has ended, with the catch-up step.
+      catchup_history[number] = cdr_service && level_hold != 0;
+      run_history[number] = adapt_run &&
+          !(catchup_history[number] && !(!converging_cycle && run.eye));
       stage_adapt(number - ADAPT_AT, flip);
 
       // Loops and outputs
@@ -1812,6 +1835,7 @@ package stg_ref_pkg;
       if (blocks.exists(number - HISTORY)) blocks.delete(number - HISTORY);
       if (offset_history.exists(number - HISTORY)) offset_history.delete(number - HISTORY);
       if (run_history.exists(number - HISTORY)) run_history.delete(number - HISTORY);
+      if (catchup_history.exists(number - HISTORY)) catchup_history.delete(number - HISTORY);
     endfunction
 
     // COMPARISON

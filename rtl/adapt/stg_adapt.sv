@@ -8,6 +8,7 @@ module stg_adapt
     input logic clk_dsp,
     input logic rst_dsp_n,
     input logic adapt_run,  // from the bring-up sequencer
+    input logic level_catchup,  // levels alone adapt, with the catch-up step
     input logic flip,
     stg_blk_if.dst trim_blk,
     stg_dec_if.dst slc_dec,
@@ -89,6 +90,7 @@ module stg_adapt
   logic [MU_W-1:0] block_mu_ffe;
   logic [MU_W-1:0] block_mu_fb;
   logic [MU_W-1:0] block_mu_level;
+  logic [MU_W-1:0] level_mu;
   logic [MU_W-1:0] block_leak;
   logic [NT-1:0] block_hold_tap;
   logic block_hold_fb;
@@ -123,6 +125,18 @@ module stg_adapt
     block_level_max = block_set.ctrl.level_max;
   end
 
+  // LEVEL STEP
+  always_comb begin
+    level_mu = block_mu_level;
+    if (level_catchup) begin
+      if (block_mu_level >= MU_W'(2 * ADAPT_LEVEL_CATCHUP)) begin
+        level_mu = block_mu_level - MU_W'(ADAPT_LEVEL_CATCHUP);
+      end else if (block_mu_level > MU_W'(ADAPT_LEVEL_CATCHUP)) begin
+        level_mu = MU_W'(ADAPT_LEVEL_CATCHUP);
+      end
+    end
+  end
+
   // COEFFICIENT OF THE VISIT
   logic is_tap;
   logic [TAP_W-1:0] tap_index;
@@ -153,11 +167,11 @@ module stg_adapt
     bound_low = -bound_high;
     if (is_tap) begin
       coef = block_ffe[tap_index];
-      held = block_hold_tap[tap_index] && tap_active;
+      held = (block_hold_tap[tap_index] || level_catchup) && tap_active;
     end else if (is_fb) begin
       select = UPD_SEL_W'(UPD_FB);
       coef = coef_t'(block_feedback);
-      held = block_hold_fb;
+      held = block_hold_fb || level_catchup;
       mu = block_mu_fb;
       bound_high = coef_t'({2'b0, block_bound_fb});
       bound_low = -bound_high;
@@ -165,7 +179,7 @@ module stg_adapt
       select = UPD_SEL_W'(UPD_LEVEL0) + UPD_SEL_W'(level_index);
       coef = coef_t'(block_level[level_index]);
       held = block_hold_level;
-      mu = block_mu_level;
+      mu = level_mu;
       if (level_index[1]) begin
         bound_low  = coef_t'({2'b0, block_level_min});
         bound_high = coef_t'({2'b0, block_level_max});

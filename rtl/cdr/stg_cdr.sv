@@ -20,7 +20,8 @@ module stg_cdr
     output logic slip_early,
     output logic eye_valid,  // stage-3 input, for the AGC gate
     output logic [EYE_COUNT_W-1:0] eye_closed,
-    output logic level_hold  // level hold count above 0
+    output logic level_hold,  // level hold count above 0
+    output logic eye_state  // eye state E, 1 open
 );
 
   logic [ERR_W-1:0] eye_thr;
@@ -92,7 +93,8 @@ module stg_cdr
       .ramp(ramp),
       .ramp_apply(ramp_apply),
       .slip_late(slip_late),
-      .slip_early(slip_early)
+      .slip_early(slip_early),
+      .eye(eye_state)
   );
 
   // LOCK

@@ -20,7 +20,8 @@ module stg_cdr_freq
     output logic signed [PMAX_SHIFT+8:0] ramp,  // r, in theta fraction units
     output logic ramp_apply,  // the loop filter ignores pd_in of this block
     output logic slip_late,
-    output logic slip_early
+    output logic slip_early,
+    output logic eye  // eye state E, 1 open
 );
 
   localparam int unsigned HISTORY = CDR_EYE_BLOCKS - 1;
@@ -56,7 +57,6 @@ module stg_cdr_freq
   logic [CDR_EYE_LAG-1:0][PD_W-1:0] pd_delay;  // newest first
 
   // Run state
-  logic eye;  // 1 open
   logic pending;  // a closed run waits for the entry side of the open run after it
   side_e exit_side;
   side_e snapshot;  // exit side of the current open run so far

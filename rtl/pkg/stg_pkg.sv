@@ -265,6 +265,7 @@ package stg_pkg;
 
   // ADAPTATION ENGINE
   localparam int unsigned ADAPT_LANES = 16;  // lanes 0..15 of every block are correlated
+  localparam int unsigned ADAPT_LEVEL_CATCHUP = 2;  // mu_level cut inside the level hold
   localparam int unsigned ADAPT_FRAC = 15;  // accumulator bits below the coefficient LSB
   localparam int unsigned ADAPT_ACC_W = COEF_W + ADAPT_FRAC;
   localparam int unsigned ADAPT_CORR_W = 7;  // -48..48, feedback correlation

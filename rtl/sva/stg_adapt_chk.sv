@@ -9,6 +9,7 @@ module stg_adapt_chk
     input logic clk_dsp,
     input logic rst_dsp_n,
     input logic adapt_run,
+    input logic level_catchup,
     input logic flip,
     input logic slc_valid,
     input logic slc_tag,
@@ -148,6 +149,12 @@ module stg_adapt_chk
                    upd_tag == $past(slc_tag, LAT_ADAPT))
   else $error("adaptation update without a valid slicer block, or while adapt_run is low");
 
+  // A tap beyond the tap count still writes 0 inside the catch-up
+  assert property (upd_valid && (upd_sel < UPD_SEL_W'(UPD_LEVEL0)) &&
+                   !(is_tap(upd_sel) && (upd_sel >= UPD_SEL_W'(upd_set.shape.ntaps)))
+                   |-> !$past(level_catchup, LAT_ADAPT))
+  else $error("adaptation update of tap or feedback %0d inside the level catch-up", upd_sel);
+
   // WORKING SET
   assert property (live_q && !flip_q |-> !held_moved(work_set, work_set_q))
   else $error("held coefficient changed in the working set");
@@ -166,6 +173,7 @@ bind stg_adapt stg_adapt_chk #(
     .clk_dsp(clk_dsp),
     .rst_dsp_n(rst_dsp_n),
     .adapt_run(adapt_run),
+    .level_catchup(level_catchup),
     .flip(flip),
     .slc_valid(slc_dec.valid),
     .slc_tag(slc_dec.tag),

@@ -10,7 +10,9 @@ module stg_adapt_cov
     input logic                    zero,
     input logic signed [SUM_W-1:0] sum,
     input logic signed [SUM_W-1:0] sum_low,
-    input logic signed [SUM_W-1:0] sum_high
+    input logic signed [SUM_W-1:0] sum_high,
+    input logic                    level_update,  // a level written on this edge
+    input logic                    catchup  // level_catchup of the engine
 );
   default clocking @(posedge clk_dsp);
   endclocking
@@ -25,6 +27,10 @@ module stg_adapt_cov
   c_adapt_zero_tap :
   cover property (write && zero);
 
+  // LEVEL CATCH-UP
+  c_adapt_level_catchup :
+  cover property (level_update && $past(catchup, LAT_ADAPT));
+
 endmodule
 
 bind stg_adapt stg_adapt_cov #(
@@ -36,5 +42,7 @@ bind stg_adapt stg_adapt_cov #(
     .zero(a_zero_q),
     .sum(sum),
     .sum_low(sum_low),
-    .sum_high(sum_high)
+    .sum_high(sum_high),
+    .level_update(upd.valid && (upd.sel >= UPD_SEL_W'(UPD_LEVEL0))),
+    .catchup(level_catchup)
 );

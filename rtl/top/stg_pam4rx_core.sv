@@ -97,6 +97,9 @@ module stg_pam4rx_core
   logic                                     adapt_run;
   logic                                     level_hold;
   logic                                     adapt_engine_run;
+  logic                                     eye_state;
+  logic                                     agc_settled;
+  logic                                     level_catchup;
   logic                                     cdr_hold;
   logic                                     cdr_scale;
   logic                                     cdr_service;
@@ -228,6 +231,7 @@ module stg_pam4rx_core
       .out_blk      (trim_blk.src),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
+      .agc_settled  (agc_settled),
       .offset       (offset)
   );
 
@@ -271,14 +275,19 @@ module stg_pam4rx_core
       .slip_early (slip_early),
       .eye_valid  (eye_valid),
       .eye_closed (eye_closed),
-      .level_hold (level_hold)
+      .level_hold (level_hold),
+      .eye_state  (eye_state)
   );
 
   // ADAPTATION
   // The level hold stops the engine only, so adapt_run keeps the sequencer's state table. The
   // service gate sits here rather than in the clock recovery, so that no path runs straight
   // through that unit from its service input to an output.
-  assign adapt_engine_run = adapt_run && !(cdr_service && level_hold);
+  // Inside the hold the levels alone catch up with the gain that a follow has left, on an open
+  // eye once the follow has ended. Levels left off the gain put the next level step beyond the
+  // range of the detector.
+  assign level_catchup = cdr_service && level_hold;
+  assign adapt_engine_run = adapt_run && !(level_catchup && !(agc_settled && eye_state));
 
   stg_adapt #(
       .LANES  (LANES),
@@ -287,6 +296,7 @@ module stg_pam4rx_core
       .clk_dsp  (clk_dsp),
       .rst_dsp_n(rst_dsp_n),
       .adapt_run(adapt_engine_run),
+      .level_catchup(level_catchup),
       .flip     (flip),
       .trim_blk (trim_blk.dst),
       .slc_dec  (slc_dec.dst),

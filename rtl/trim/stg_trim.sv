@@ -19,6 +19,7 @@ module stg_trim
            stg_blk_if.src                                out_blk,
     output logic            [      VGA_W-1:0]            vga_code,
     output logic                                         signal_detect,
+    output logic                                         agc_settled,
     output logic            [     SLICES-1:0][OFS_W-1:0] offset
 );
 
@@ -52,6 +53,7 @@ module stg_trim
       .out_tag      (out_blk.tag),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
+      .agc_settled  (agc_settled),
       .offset       (offset)
   );
 

@@ -20,7 +20,8 @@ module stg_trim_agc
     input logic eye_valid,  // detector stage-3 input
     input logic [EYE_COUNT_W-1:0] eye_closed,
     output logic [VGA_W-1:0] vga_code,
-    output logic signal_detect
+    output logic signal_detect,
+    output logic agc_settled  // converging is 0, so no follow runs
 );
 
   localparam int unsigned COUNT_W = (1 << WINDOW_W) - 1;  // longest window is 2^15 cycles
@@ -165,6 +166,7 @@ module stg_trim_agc
   assign gate_band   = band_of(gate_ctrl.agc_deadband, agc_track && !converging);
   assign window_band = band_of(window_ctrl.agc_deadband, agc_track && !converging);
   assign following   = agc_track && track_last && converging;
+  assign agc_settled = !converging;
 
   // STEP DECISIONS
   logic              gated_judge;

@@ -25,6 +25,7 @@ module stg_trim_track
     output logic out_tag,
     output logic [VGA_W-1:0] vga_code,
     output logic signal_detect,
+    output logic agc_settled,
     output logic [SLICES-1:0][OFS_W-1:0] offset
 );
 
@@ -177,7 +178,8 @@ module stg_trim_track
       .eye_valid    (eye_valid),
       .eye_closed   (eye_closed),
       .vga_code     (vga_code),
-      .signal_detect(signal_detect)
+      .signal_detect(signal_detect),
+      .agc_settled  (agc_settled)
   );
 
 endmodule

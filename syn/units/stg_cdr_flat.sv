@@ -28,7 +28,8 @@ module stg_cdr_flat
     output logic                          slip_early,
     output logic                          eye_valid,
     output logic        [EYE_COUNT_W-1:0] eye_closed,
-    output logic                          level_hold
+    output logic                          level_hold,
+    output logic                          eye_state
 );
   stg_dec_if #(.LANES(LANES)) in_dec ();
   stg_set_if sets ();
@@ -63,7 +64,8 @@ module stg_cdr_flat
       .slip_early (slip_early),
       .eye_valid  (eye_valid),
       .eye_closed (eye_closed),
-      .level_hold (level_hold)
+      .level_hold (level_hold),
+      .eye_state  (eye_state)
   );
 
 endmodule

@@ -26,6 +26,7 @@ module stg_trim_track_flat
     output logic                                 out_tag,
     output logic [      VGA_W-1:0]               vga_code,
     output logic                                 signal_detect,
+    output logic                                 agc_settled,
     output logic [     SLICES-1:0][   OFS_W-1:0] offset
 );
   stg_set_if sets ();
@@ -55,6 +56,7 @@ module stg_trim_track_flat
       .out_tag      (out_tag),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
+      .agc_settled  (agc_settled),
       .offset       (offset)
   );
 

@@ -34,12 +34,13 @@ module stg_adapt_tb;
   ) dut (
       .clk_dsp  (clk_dsp),
       .rst_dsp_n(rst_dsp_n),
-      .adapt_run(adapt_run),
-      .flip     (flip),
-      .trim_blk (trim_blk),
-      .slc_dec  (slc_dec),
-      .sets     (sets),
-      .upd      (upd)
+      .adapt_run    (adapt_run),
+      .level_catchup(1'b0),
+      .flip         (flip),
+      .trim_blk     (trim_blk),
+      .slc_dec      (slc_dec),
+      .sets         (sets),
+      .upd          (upd)
   );
 
   initial begin

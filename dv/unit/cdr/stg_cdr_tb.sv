@@ -97,6 +97,7 @@ module stg_cdr_tb;
       .out_blk      (trim_blk.src),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
+      .agc_settled  (),
       .offset       (offset)
   );
 
@@ -140,7 +141,8 @@ module stg_cdr_tb;
       .slip_early (slip_early),
       .eye_valid  (eye_valid),
       .eye_closed (eye_closed),
-      .level_hold (level_hold)
+      .level_hold (level_hold),
+      .eye_state  ()
   );
 
   // ENVIRONMENT

@@ -50,6 +50,7 @@ module stg_trim_tb;
       .out_blk      (out_blk.src),
       .vga_code     (vga_code),
       .signal_detect(signal_detect),
+      .agc_settled  (),
       .offset       (offset)
   );
 
