@@ -20,7 +20,8 @@ module stg_cdr
     output logic slip_early,
     output logic eye_valid,  // stage-3 input, for the AGC gate
     output logic [EYE_COUNT_W-1:0] eye_closed,
-    output logic level_hold  // level hold count above 0
+    output logic level_hold,  // level hold count above 0
+    output logic eye_state  // eye state E, 1 open
 );
 
   logic [ERR_W-1:0] eye_thr;
@@ -98,7 +99,8 @@ module stg_cdr
       .slip_early(slip_early),
       .aid_late(aid_late),
       .aid_early(aid_early),
-      .train_hold(train_hold)
+      .train_hold(train_hold),
+      .eye(eye_state)
   );
 
   // LOCK

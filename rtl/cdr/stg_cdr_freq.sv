@@ -25,7 +25,8 @@ module stg_cdr_freq
     output logic slip_early,
     output logic aid_late,  // slips passed to the aid, which faid_en then gates
     output logic aid_early,
-    output logic train_hold  // live train that has stepped F or holds two slips
+    output logic train_hold,  // live train that has stepped F or holds two slips
+    output logic eye  // eye state E, 1 open
 );
 
   localparam int unsigned HISTORY = CDR_EYE_BLOCKS - 1;
@@ -69,7 +70,6 @@ module stg_cdr_freq
   logic [CDR_EYE_LAG-1:0][PD_W-1:0] pd_delay;  // newest first
 
   // Run state
-  logic eye;  // 1 open
   logic pending;  // a closed run waits for the entry side of the open run after it
   side_e exit_side;
   side_e snapshot;  // exit side of the current open run so far

@@ -266,6 +266,7 @@ package stg_pkg;
 
   // ADAPTATION ENGINE
   localparam int unsigned ADAPT_LANES = 16;  // observation lanes, correlated in every block
+  localparam int unsigned ADAPT_LEVEL_CATCHUP = 2;  // mu_level cut inside the level hold
 
   // The observation lanes lie in the middle of the block, where the detector summed over the
   // whole block locks the phase
