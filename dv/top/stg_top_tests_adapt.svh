@@ -18,32 +18,108 @@ localparam int RISE_SPAN = 4;
 
 // MEASUREMENT
 
+// Lanes a learning curve averages: lanes 0 to 15, the observation lanes or every lane
+typedef enum int {
+  CURVE_FIRST,
+  CURVE_OBS,
+  CURVE_ALL
+} curve_lanes_e;
+
+localparam int CURVE_MEASURES = 3;
+localparam int CURVE_LANES = 16;  // lanes of the first and of the observation measure
+localparam int CURVE_OBS_FIRST = LANES / 2 - 8;
+
 typedef struct {
   longint cycles;
-  longint lanes;  // slicer lanes 0..15 of valid blocks
-  longint error_sum;  // sum of |e_k| over those lanes
+  longint lanes[CURVE_MEASURES];  // slicer lanes of valid blocks in each measure
+  longint error_sum[CURVE_MEASURES];  // sum of |e_k| over those lanes
   longint symbol_errors;
 } adapt_stats_t;
 
+curve_lanes_e curve_lanes = CURVE_FIRST;
+bit curve_lanes_read = 1'b0;
+
+function automatic string curve_name(curve_lanes_e measure);
+  case (measure)
+    CURVE_FIRST: return "lanes 0-15";
+    CURVE_OBS:
+    return $sformatf("lanes %0d-%0d", CURVE_OBS_FIRST, CURVE_OBS_FIRST + CURVE_LANES - 1);
+    default: return $sformatf("lanes 0-%0d", LANES - 1);
+  endcase
+endfunction
+
+// The measure that passes or fails a curve, lanes 0 to 15 unless +curve_lanes=obs or all
+function automatic curve_lanes_e selected_curve();
+  string name;
+  if (curve_lanes_read) return curve_lanes;
+  curve_lanes_read = 1'b1;
+  if (!$value$plusargs("curve_lanes=%s", name)) name = "first";
+  case (name)
+    "first": curve_lanes = CURVE_FIRST;
+    "obs": curve_lanes = CURVE_OBS;
+    "all": curve_lanes = CURVE_ALL;
+    default: fail($sformatf("+curve_lanes=%s is not first, obs or all", name));
+  endcase
+  return curve_lanes;
+endfunction
+
+function automatic adapt_stats_t empty_stats();
+  adapt_stats_t stats;
+  stats.cycles = 0;
+  for (int measure = 0; measure < CURVE_MEASURES; measure++) begin
+    stats.lanes[measure] = 0;
+    stats.error_sum[measure] = 0;
+  end
+  stats.symbol_errors = 0;
+  return stats;
+endfunction
+
+function automatic void add_stats(ref adapt_stats_t total, input adapt_stats_t part);
+  total.cycles += part.cycles;
+  for (int measure = 0; measure < CURVE_MEASURES; measure++) begin
+    total.lanes[measure] += part.lanes[measure];
+    total.error_sum[measure] += part.error_sum[measure];
+  end
+  total.symbol_errors += part.symbol_errors;
+endfunction
+
+function automatic real measure_error(adapt_stats_t stats, curve_lanes_e measure);
+  return (stats.lanes[measure] == 0) ? 0.0 :
+      real'(stats.error_sum[measure]) / real'(stats.lanes[measure]);
+endfunction
+
 function automatic real mean_error(adapt_stats_t stats);
-  return (stats.lanes == 0) ? 0.0 : real'(stats.error_sum) / real'(stats.lanes);
+  return measure_error(stats, selected_curve());
+endfunction
+
+function automatic string curve_means(adapt_stats_t stats);
+  return $sformatf("%6.2f %6.2f %6.2f", measure_error(stats, CURVE_FIRST),
+                   measure_error(stats, CURVE_OBS), measure_error(stats, CURVE_ALL));
 endfunction
 
 // Runs the given cycles and sums the slicer error of the model's blocks and the sink's errors
 task automatic measure_errors(input longint cycles, output adapt_stats_t stats);
   /*verilator no_inline_task*/
   longint errors_before = (sink != null) ? sink.symbol_errors : 0;
+  stats = empty_stats();
   stats.cycles = cycles;
-  stats.lanes = 0;
-  stats.error_sum = 0;
   for (longint step = 0; step < cycles; step++) begin
     stg_ref_block block;
     wait_cycles(1);
     block = model.latest_slicer();
     if (!block.slicer_valid) continue;
-    for (int lane = 0; lane < int'(ADAPT_LANES); lane++) begin
-      stats.error_sum += longint'(abs_value(block.slicer_err[lane]));
-      stats.lanes++;
+    for (int lane = 0; lane < LANES; lane++) begin
+      longint magnitude = abs_value(block.slicer_err[lane]);
+      stats.error_sum[CURVE_ALL] += magnitude;
+      stats.lanes[CURVE_ALL]++;
+      if (lane < CURVE_LANES) begin
+        stats.error_sum[CURVE_FIRST] += magnitude;
+        stats.lanes[CURVE_FIRST]++;
+      end
+      if (lane >= CURVE_OBS_FIRST && lane < CURVE_OBS_FIRST + CURVE_LANES) begin
+        stats.error_sum[CURVE_OBS] += magnitude;
+        stats.lanes[CURVE_OBS]++;
+      end
     end
   end
   stats.symbol_errors = (sink != null) ? sink.symbol_errors - errors_before : 0;
@@ -99,56 +175,111 @@ endtask
 
 // CONVERGENCE
 
-// Mean |e| in windows from the flip at start until the budget and the settling run have passed.
-// Returns the cycle after the flip from which every window stays within the margin of the steady
-// state (the windows after the budget), or -1.
+// One measure of a learning curve judged by the convergence rules
+typedef struct {
+  real steady;
+  int converged;  // first window of the converged run, or -1
+  int worst_window;  // window with the largest excess over the no-rise limit, or -1
+  real worst;
+  real lowest;  // lowest level before the worst window
+} curve_result_t;
+
+function automatic curve_result_t judge_curve(adapt_stats_t windows[$], curve_lanes_e measure);
+  curve_result_t result;
+  adapt_stats_t  tail = empty_stats();
+  real           lowest = 0.0;
+  real           lowest_before[$];
+  result.converged = -1;
+  result.worst_window = -1;
+  result.worst = 0.0;
+  result.lowest = 0.0;
+  for (int window = 0; window < windows.size(); window++)
+    if (window * ADAPT_WINDOW >= ADAPT_BUDGET) add_stats(tail, windows[window]);
+  result.steady = measure_error(tail, measure);
+  for (int window = windows.size() - 1; window >= 0; window--) begin
+    if (measure_error(windows[window], measure) > CONVERGED_RATIO * result.steady + CONVERGED_MARGIN)
+      break;
+    result.converged = window;
+  end
+
+  // lowest_before[w] is the lowest level of the windows that end before window w
+  for (int window = 0; window < windows.size(); window++) begin
+    int first = window - RISE_SPAN;
+    if (first >= 0) begin
+      adapt_stats_t run = empty_stats();
+      for (int part = first; part < window; part++) add_stats(run, windows[part]);
+      if (first == 0 || measure_error(run, measure) < lowest) lowest = measure_error(run, measure);
+    end
+    lowest_before.push_back(lowest);
+  end
+  for (int window = (result.converged < RISE_SPAN) ? RISE_SPAN : result.converged;
+       window < windows.size(); window++) begin
+    real excess = measure_error(windows[window], measure) - RISE_RATIO * lowest_before[window] -
+        RISE_MARGIN;
+    if (result.worst_window < 0 || excess > result.worst) begin
+      result.worst = excess;
+      result.worst_window = window;
+      result.lowest = lowest_before[window];
+    end
+  end
+  return result;
+endfunction
+
+// Mean |e| in windows from the flip at start until the budget and the settling run have passed,
+// over lanes 0 to 15, over the observation lanes and over every lane. Each measure is judged and
+// printed, and the one of +curve_lanes passes or fails the test. Returns the cycle after the flip
+// from which every window of that measure stays within the margin of its steady state, or -1.
 task automatic learning_curve(input longint start, input string label, input set_t first_set,
                               input bit check_rise, output longint converged_at);
   /*verilator no_inline_task*/
-  adapt_stats_t windows   [$];
-  adapt_stats_t tail;
-  real          steady;
-  int           converged = -1;
-  longint       offset;
-  real          lowest;
-  real          lowest_before     [$];
-  real          worst;
-  int           worst_window;
+  adapt_stats_t  windows[$];
+  curve_result_t results[CURVE_MEASURES];
+  curve_lanes_e  selected = selected_curve();
+  longint        offset;
 
   // The curve starts at the end of the commit, which is later than the flip
   offset = cycle - start;
-  tail = '{default: 0};
   for (int window = 0; window < (ADAPT_BUDGET + ADAPT_SETTLE) / ADAPT_WINDOW; window++) begin
     adapt_stats_t stats;
     measure_errors(ADAPT_WINDOW, stats);
     windows.push_back(stats);
     if ($test$plusargs("trace_adapt"))
-      $display("TRACE cycle %6d pi_code %3d mean |e| %0.2f %s %s", offset + (window + 1) * ADAPT_WINDOW,
-               pi_code, mean_error(stats), model_on ? model.seq.state.name() : "-",
+      $display("TRACE cycle %6d pi_code %3d mean |e| %s %s %s", offset + (window + 1) * ADAPT_WINDOW,
+               pi_code, curve_means(stats), model_on ? model.seq.state.name() : "-",
                coefficient_list(model.sets[model.work_tag]));
-    if (window * ADAPT_WINDOW >= ADAPT_BUDGET) begin
-      tail.lanes += stats.lanes;
-      tail.error_sum += stats.error_sum;
-    end
   end
-  steady = mean_error(tail);
-  for (int window = windows.size() - 1; window >= 0; window--) begin
-    if (mean_error(windows[window]) > CONVERGED_RATIO * steady + CONVERGED_MARGIN) break;
-    converged = window;
-  end
-  $display("adaptation from %s: mean |e| %0.2f in the first window, steady %0.2f", label,
-           mean_error(windows[0]), steady);
+  for (int measure = 0; measure < CURVE_MEASURES; measure++)
+    results[measure] = judge_curve(windows, curve_lanes_e'(measure));
+
+  $display("adaptation from %s: mean |e| of %s, %s and %s", label, curve_name(CURVE_FIRST),
+           curve_name(CURVE_OBS), curve_name(CURVE_ALL));
   for (int window = 0; window < windows.size(); window += 4)
-    $display("  cycle %6d: mean |e| %0.2f", offset + window * ADAPT_WINDOW, mean_error(
-             windows[window]));
+    $display("  cycle %6d: %s", offset + window * ADAPT_WINDOW, curve_means(windows[window]));
   $display("  start: %s", coefficient_list(first_set));
   $display("  end:   %s", coefficient_list(model.sets[model.work_tag]));
-  converged_at = (converged < 0) ? -1 : offset + converged * ADAPT_WINDOW;
-  $display("converged %0d cycles after the flip (windows of %0d cycles), budget %0d",
-           converged_at, ADAPT_WINDOW, ADAPT_BUDGET);
+
+  // One line a measure, the selected one marked
+  for (int measure = 0; measure < CURVE_MEASURES; measure++) begin
+    curve_result_t result = results[measure];
+    longint at = (result.converged < 0) ? -1 : offset + result.converged * ADAPT_WINDOW;
+    bit in_budget = result.converged >= 0 && at <= ADAPT_BUDGET;
+    bit quiet = result.worst_window < 0 || result.worst <= 0.0;
+    $display("CURVE %-12s first %6.2f steady %6.2f converged %6d worst excess %6.2f at %6d: %s%s",
+             curve_name(curve_lanes_e'(measure)), measure_error(windows[0], curve_lanes_e'(measure)),
+             result.steady, at, result.worst,
+             (result.worst_window < 0) ? -1 : offset + result.worst_window * ADAPT_WINDOW,
+             (in_budget && (quiet || !check_rise)) ? "pass" : "fail",
+             (measure == int'(selected)) ? " (selected)" : "");
+  end
+
+  converged_at = (results[selected].converged < 0) ? -1 :
+      offset + results[selected].converged * ADAPT_WINDOW;
+  $display("converged %0d cycles after the flip (windows of %0d cycles, %s), budget %0d",
+           converged_at, ADAPT_WINDOW, curve_name(selected), ADAPT_BUDGET);
   expect_that(converged_at >= 0 && converged_at <= ADAPT_BUDGET, $sformatf(
-              "%s: learning curve within %0.1f x steady + %0.2f by cycle %0d (converged at %0d)",
+              "%s: learning curve of %s within %0.1f x steady + %0.2f by cycle %0d (converged at %0d)",
               label,
+              curve_name(selected),
               CONVERGED_RATIO,
               CONVERGED_MARGIN,
               ADAPT_BUDGET,
@@ -156,42 +287,21 @@ task automatic learning_curve(input longint start, input string label, input set
               ));
 
   // NO RISE AFTER CONVERGENCE
-  // lowest_before[w] is the lowest level of the windows that end before window w
-  lowest = 0.0;
-  for (int window = 0; window < windows.size(); window++) begin
-    int first = window - RISE_SPAN;
-    if (first >= 0) begin
-      adapt_stats_t run = '{default: 0};
-      for (int part = first; part < window; part++) begin
-        run.lanes += windows[part].lanes;
-        run.error_sum += windows[part].error_sum;
-      end
-      if (first == 0 || mean_error(run) < lowest) lowest = mean_error(run);
-    end
-    lowest_before.push_back(lowest);
-  end
-  worst = 0.0;
-  worst_window = -1;
-  for (int window = (converged < RISE_SPAN) ? RISE_SPAN : converged; window < windows.size();
-       window++) begin
-    real excess = mean_error(windows[window]) - RISE_RATIO * lowest_before[window] - RISE_MARGIN;
-    if (worst_window < 0 || excess > worst) begin
-      worst = excess;
-      worst_window = window;
-    end
-  end
-  if (worst_window >= 0) begin
+  if (results[selected].worst_window >= 0) begin
+    curve_result_t result = results[selected];
+    longint at = offset + result.worst_window * ADAPT_WINDOW;
     $display("after convergence: window at cycle %0d has mean |e| %0.2f, lowest level before it %0.2f (limit %0.2f x lowest + %0.2f, worst excess %0.2f)",
-             offset + worst_window * ADAPT_WINDOW, mean_error(windows[worst_window]),
-             lowest_before[worst_window], RISE_RATIO, RISE_MARGIN, worst);
+             at, measure_error(windows[result.worst_window], selected), result.lowest, RISE_RATIO,
+             RISE_MARGIN, result.worst);
     if (check_rise)
-      expect_that(worst <= 0.0, $sformatf(
-                  "%s: window at cycle %0d with mean |e| %0.2f, above %0.2f x the lowest level %0.2f before it + %0.2f",
+      expect_that(result.worst <= 0.0, $sformatf(
+                  "%s: window at cycle %0d with mean |e| %0.2f of %s, above %0.2f x the lowest level %0.2f before it + %0.2f",
                   label,
-                  offset + worst_window * ADAPT_WINDOW,
-                  mean_error(windows[worst_window]),
+                  at,
+                  measure_error(windows[result.worst_window], selected),
+                  curve_name(selected),
                   RISE_RATIO,
-                  lowest_before[worst_window],
+                  result.lowest,
                   RISE_MARGIN
                   ));
   end
