@@ -64,13 +64,16 @@ endfunction
 
 // CORRELATION
 
-// window holds the trimmed blocks b - span .. b + span, oldest first; carry is d_{-1}
+// window holds the trimmed blocks b - span .. b + span, oldest first; carry is d_{-1}, which
+// only the observation lanes from lane 0 read
 function automatic int adapt_correlation(input int select, input int window[], input int span,
                                          input int lanes, input shape_grp_t shape,
                                          input int sym[], input int err[], input int carry);
   int sum;
+  int first;
   sum = 0;
-  for (int k = 0; k < int'(ADAPT_LANES); k++) begin
+  first = ref_obs_first(lanes);
+  for (int k = first; k < first + REF_OBS_LANES; k++) begin
     int error_sign;
     int previous;
     error_sign = adapt_sign(err[k]);

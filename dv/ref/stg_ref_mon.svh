@@ -230,10 +230,12 @@
     function void snr_take(stg_ref_block block, set_t set);
       longint signal;
       longint error;
+      int first;
       if (!block.slicer_valid) return;
       signal = 0;
       error  = 0;
-      for (int lane = 0; lane < SNR_LANES; lane++) begin
+      first  = ref_obs_first(LANES);
+      for (int lane = first; lane < first + REF_OBS_LANES; lane++) begin
         signal += longint'(block.y[lane]) * block.y[lane];
         error  += longint'(block.slicer_err[lane]) * block.slicer_err[lane];
       end

@@ -9,7 +9,6 @@ package stg_ref_pkg;
   localparam int unsigned OFS_SHIFT = OFS_ACC_FRAC - OFS_FRAC;
   localparam int unsigned MLSE_WINDOW = 3 * SUB_BLOCK;
   localparam int unsigned BM_MAX = (1 << BM_W) - 1;
-  localparam int unsigned AGC_LANES = 16;
   localparam int unsigned AGC_MEAN_SHIFT = 4;
   localparam int unsigned AGC_MEAN_MAX = 255;
   localparam int unsigned VGA_RESET = 32;
@@ -21,6 +20,13 @@ package stg_ref_pkg;
   localparam int Y_LOW = -(1 << (Y_W - 1));
   localparam int Y_HIGH = (1 << (Y_W - 1)) - 1;
   localparam int PD_FIRST = 2;  // lanes 0 and 1 only start the detector sums
+  localparam int REF_OBS_LANES = 16;  // lanes of m, c, the correlation and the SNR sums
+
+  // First observation lane, taken from the specification rather than the design's package so
+  // that a wrong offset in the design shows as a mismatch
+  function automatic int ref_obs_first(int lanes);
+    return lanes / 2 - 8;
+  endfunction
 
   // ARITHMETIC
 
@@ -191,9 +197,13 @@ package stg_ref_pkg;
 
   function automatic int agc_measure(int trimmed[], bit valid);
     int measure;
+    int first;
     measure = 0;
     if (!valid) return 0;
-    for (int lane = 0; lane < AGC_LANES; lane++) measure += int'(abs_value(trimmed[lane]));
+    first = ref_obs_first(trimmed.size());
+    for (int lane = first; lane < first + REF_OBS_LANES; lane++) begin
+      measure += int'(abs_value(trimmed[lane]));
+    end
     return measure;
   endfunction
 
@@ -603,11 +613,13 @@ package stg_ref_pkg;
     return int'(sum - ((feedback * g_sum + (1 << (FB_FRAC - 1))) >>> FB_FRAC));
   endfunction
 
-  // Closed count c: lanes 0 to 15 whose error magnitude exceeds eye_thr
+  // Closed count c: observation lanes whose error magnitude exceeds eye_thr
   function automatic int closed_count(int err[], int threshold);
     int count;
+    int first;
     count = 0;
-    for (int lane = 0; lane < EYE_LANES; lane++) begin
+    first = ref_obs_first(err.size());
+    for (int lane = first; lane < first + REF_OBS_LANES; lane++) begin
       if (abs_value(err[lane]) > threshold) count++;
     end
     return count;

@@ -1344,7 +1344,7 @@ module stg_ref_selftest;
     ctrl = ctrl_default(VARIANT_LR);
     trimmed = new[32];
     for (int lane = 0; lane < 32; lane++) trimmed[lane] = (lane % 2 == 1) ? -128 : 3;
-    expect_equal("measure over lanes 0 to 15", agc_measure(trimmed, 1'b1), 8 * 131);
+    expect_equal("measure over lanes 8 to 23", agc_measure(trimmed, 1'b1), 8 * 131);
     expect_equal("measure of an invalid block", agc_measure(trimmed, 1'b0), 0);
 
     // Window of 4 cycles, mean = M >> 6, with the ungated rule
@@ -1921,6 +1921,97 @@ module stg_ref_selftest;
                  count_set(driver.cdr_scale_at, done_edge + 302, done_edge + 310), 0);
   endtask
 
+  // OBSERVATION LANES
+
+  // SNR sums of one slicer block with y_k = k and every error 1, in a one-block window
+  class stg_snr_probe #(
+      int unsigned LANES = 16
+  );
+    static function void run(output longint signal, output longint error);
+      stg_ref_mon #(LANES, VARIANT_LR) mon;
+      stg_ref_block block;
+      set_t set;
+      mon = new();
+      block = new(LANES);
+      block.slicer_valid = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        block.y[lane] = lane;
+        block.slicer_err[lane] = 1;
+      end
+      set = set_default(VARIANT_LR);
+      set.ctrl.snr_window = '0;
+      mon.snr_take(block, set);
+      signal = longint'(mon.status.snr_signal);
+      error  = longint'(mon.status.snr_error);
+    endfunction
+  endclass
+
+  // Lanes 0 to 15 at 16 lanes, 8 to 23 at 32 and 72 to 87 at 160, for m, c, the correlation and
+  // the SNR sums. The patterns give other values on any other 16 lanes.
+  task automatic test_obs_hand();
+    int lane_counts[3] = '{16, 32, 160};
+    int firsts[3] = '{0, 8, 72};
+    int closed[3] = '{3, 11, 16};  // lanes above 12 among the observed ones, with e_k = k
+    longint squares[3] = '{1240, 4184, 101464};  // sum of k^2 over the observed lanes
+    longint signal;
+    longint error;
+    foreach (lane_counts[size]) begin
+      int lanes;
+      int first;
+      int trimmed[];
+      int err[];
+      int sym[];
+      int window[];
+      shape_grp_t shape;
+      lanes = lane_counts[size];
+      first = firsts[size];
+      trimmed = new[lanes];
+      err = new[lanes];
+      sym = new[lanes];
+      for (int lane = 0; lane < lanes; lane++) begin
+        trimmed[lane] = (lane % 2 == 0) ? lane : -lane;
+        err[lane] = lane;
+      end
+      expect_equal($sformatf("m at %0d lanes", lanes), agc_measure(trimmed, 1'b1),
+                   16 * first + 120);
+      expect_equal($sformatf("c at %0d lanes", lanes), closed_count(err, 12), closed[size]);
+
+      // Feedback: errors positive from the first observed lane on, decisions 0 except the lane
+      // before it, which is 3. At 16 lanes that lane is the carry.
+      for (int lane = 0; lane < lanes; lane++) begin
+        err[lane] = (lane < first) ? -1 : 1;
+        sym[lane] = (first > 0 && lane == first - 1) ? 3 : 0;
+      end
+      shape = '0;
+      shape.main = 4'd3;
+      shape.ntaps = 5'd8;
+      window = new[3 * lanes];
+      expect_equal($sformatf("feedback correlation at %0d lanes", lanes),
+                   adapt_correlation(int'(UPD_FB), window, 1, lanes, shape, sym, err,
+                                     (first == 0) ? 3 : 0), 3 - 15 * 3);
+
+      // Tap 0 with M = 3: the regressor of lane k is x_t[k + 3] relative to lane 0 of block b
+      for (int index = 0; index < 3 * lanes; index++) begin
+        window[index] = (index >= lanes + first + 3 && index <= lanes + first + 18) ? 1 : -1;
+      end
+      for (int lane = 0; lane < lanes; lane++) err[lane] = 1;
+      expect_equal($sformatf("tap correlation at %0d lanes", lanes),
+                   adapt_correlation(0, window, 1, lanes, shape, sym, err, 0), 16);
+      expect_equal($sformatf("tap correlation at %0d lanes, one sample later", lanes),
+                   adapt_correlation(1, window, 1, lanes, shape, sym, err, 0), 14);
+    end
+
+    stg_snr_probe#(16)::run(signal, error);
+    expect_equal("SNR signal at 16 lanes", signal, squares[0]);
+    expect_equal("SNR error at 16 lanes", error, 16);
+    stg_snr_probe#(32)::run(signal, error);
+    expect_equal("SNR signal at 32 lanes", signal, squares[1]);
+    expect_equal("SNR error at 32 lanes", error, 16);
+    stg_snr_probe#(160)::run(signal, error);
+    expect_equal("SNR signal at 160 lanes", signal, squares[2]);
+    expect_equal("SNR error at 160 lanes", error, 16);
+  endtask
+
   // TOP-LEVEL MODEL SCENARIOS
 
   task automatic top_check(string name, string reason);
@@ -2047,6 +2138,7 @@ module stg_ref_selftest;
       "top_clean": test_top_clean();
       "top_timing": test_top_timing();
       "top_service": test_top_service();
+      "obs_hand": test_obs_hand();
       default: failures.push_back($sformatf("unknown test %s", name));
     endcase
     if (failures.size() == earlier_failures && checks == 0) failures.push_back("no check ran");
@@ -2080,7 +2172,8 @@ module stg_ref_selftest;
           "seq_service_hand",
           "top_clean",
           "top_timing",
-          "top_service"
+          "top_service",
+          "obs_hand"
       };
     end
     foreach (names[i]) run(names[i]);
