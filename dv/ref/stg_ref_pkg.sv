@@ -638,6 +638,47 @@ package stg_ref_pkg;
     return SIDE_NONE;
   endfunction
 
+  // SLIP TRAIN
+
+  localparam int REF_SLIP_TRAIN = 1024;  // cycles within which a slip continues a train
+
+  // Side and age of the last unmasked slip, no side after the DSP reset
+  typedef struct packed {
+    side_e side;
+    logic [10:0] age;  // cycles, saturating at REF_SLIP_TRAIN
+  } slip_train_t;
+
+  // In service a slip steps f only with lock 0 and a last slip on its own side younger than
+  // REF_SLIP_TRAIN, so that an isolated slip of a level step never moves f
+  function automatic bit service_holds_aid(slip_train_t train, bit late, bit early, bit service,
+                                           bit locked);
+    side_e side;
+    side = late ? SIDE_LATE : (early ? SIDE_EARLY : SIDE_NONE);
+    if (!service) return 1'b0;
+    return locked || side == SIDE_NONE || train.side != side || int'(train.age) >= REF_SLIP_TRAIN;
+  endfunction
+
+  // One cycle of the train state, with the unmasked slips of the block at the loop filter input.
+  // The age on a cycle is the number of cycles since the cycle of the last slip.
+  function automatic slip_train_t slip_train_step(slip_train_t train, bit late, bit early);
+    slip_train_t next;
+    next = train;
+    if (late || early) begin
+      next.side = late ? SIDE_LATE : SIDE_EARLY;
+      next.age  = 11'd1;
+    end else if (int'(train.age) < REF_SLIP_TRAIN) begin
+      next.age = train.age + 1;
+    end
+    return next;
+  endfunction
+
+  function automatic slip_train_t slip_train_reset();
+    slip_train_t train;
+    train.side = SIDE_NONE;
+    train.age  = 11'(REF_SLIP_TRAIN);
+    return train;
+  endfunction
+
   localparam int unsigned FREQ_ACC_W = FREQ_W + FREQ_ACC_FRAC;
   localparam int unsigned INTEGRAL_ONE = FREQ_ACC_FRAC + LOOP_GAIN_ONE;  // i = pd_in << (31 - ki)
 
@@ -759,11 +800,11 @@ package stg_ref_pkg;
     return next;
   endfunction
 
-  // One loop filter update; ramp is r, late and early the unmasked slips of the block, service
-  // cdr_service on the cycle it was at the loop filter input
+  // One loop filter update; ramp is r, late and early the unmasked slips of the block, aid_held
+  // the service gate of the aid on the cycle it was at the loop filter input
   function automatic loop_state_t loop_step(input loop_state_t state, input int pd_in,
                                             input longint ramp, input bit late, input bit early,
-                                            input set_t set, input bit service);
+                                            input set_t set, input bit aid_held);
     loop_state_t next;
     longint theta;
     longint integrator;
@@ -791,7 +832,7 @@ package stg_ref_pkg;
     proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)) + ramp, -limit, limit);
     integral = longint'(pd_in) <<< (INTEGRAL_ONE - int'(set.gear.ki));
     aid = 0;
-    if (set.gear.faid_en && !service) begin
+    if (set.gear.faid_en && !aid_held) begin
       if (late) aid = -(longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC));
       else if (early) aid = longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
     end
@@ -1175,6 +1216,8 @@ package stg_ref_pkg;
     loop_state_t loop;
     lock_state_t lock;
     run_state_t run;
+    slip_train_t train;
+    longint slips_aided;  // slips that stepped f
     ramp_state_t ramp;
     bit judge_due;  // a window ended on the edge before
     lock_window_t judge_window;
@@ -1190,7 +1233,7 @@ package stg_ref_pkg;
     int front_closed;
     bit front_late;  // slips after masking
     bit front_early;
-    bit front_service;
+    bit front_aid_held;
     longint front_ramp;
     set_t front_set;
     bit front_tag;
@@ -1288,6 +1331,8 @@ package stg_ref_pkg;
       loop = '0;
       lock = '0;
       run = '0;
+      train = slip_train_reset();
+      slips_aided = 0;
       ramp = '0;
       judge_due = 1'b0;
       level_hold = '0;
@@ -1299,7 +1344,7 @@ package stg_ref_pkg;
       front_closed = 0;
       front_late = 1'b0;
       front_early = 1'b0;
-      front_service = 1'b0;
+      front_aid_held = 1'b0;
       front_ramp = 0;
       front_set = sets[0];
       front_tag = 1'b0;
@@ -1605,7 +1650,7 @@ package stg_ref_pkg;
       freq = int'(loop.freq);
       exp_pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
       loop = loop_step(loop, (front_ramp != 0) ? 0 : front_pd_in, front_ramp, front_late,
-                       front_early, front_set, front_service);
+                       front_early, front_set, front_aid_held);
 
       // Judging cycle, with f after the edge before
       was_locked = lock.lock;
@@ -1673,6 +1718,10 @@ package stg_ref_pkg;
         slip_count++;
         last_slip_index = number;
       end
+      front_aid_held = service_holds_aid(train, late, early, cdr_service, was_locked);
+      if ((late || early) && set.gear.faid_en && !set.ctrl.cdr_manual && !front_aid_held)
+        slips_aided++;
+      train = slip_train_step(train, late, early);
       if (start_ramp) begin
         ramp_next.on = 1'b1;
         ramp_next.tag = start_tag;
@@ -1686,7 +1735,6 @@ package stg_ref_pkg;
       front_closed = closed;
       front_late = late;
       front_early = early;
-      front_service = cdr_service;
       front_ramp = ramp_value;
       front_set = set;
       front_tag = block.tag;

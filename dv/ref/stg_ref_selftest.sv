@@ -395,6 +395,72 @@ module stg_ref_selftest;
       return "";
     endfunction
 
+    // Four closed blocks from each start in closed_first, as in run_slip, with late blocks
+    // before each run and early blocks for eight blocks after it, or the reverse where
+    // early_slip is set, so that run i is judged as one slip on block closed_first[i] + 11.
+    // Lock windows of 2^15 blocks are never judged, so lock stays 0, or 1 with locked. The
+    // sequencer is in TRACK from the cycle that ends with edge service_edge (-1 for never).
+    // aid[i] is the change of F beyond pd_in << 10 on the edge on which slip i reaches F.
+    function string run_train(input longint closed_first[$], input bit early_slip[$],
+                              input longint service_edge, input bit locked,
+                              output longint slip_blocks[$], output longint aid[$]);
+      int levels[4] = '{-48, -16, 16, 48};
+      longint last;
+      int seen;
+      for (int tag = 0; tag < 2; tag++) begin
+        for (int level = 0; level < 4; level++)
+        model.sets[tag].coef.level[level] = LEVEL_W'(levels[level]);
+        model.sets[tag].coef.feedback = '0;
+        model.sets[tag].ctrl.eye_thr = 8'd8;
+        model.sets[tag].ctrl.agc_window = 4'd0;
+        model.sets[tag].ctrl.lock_window = 4'd15;
+      end
+      model.lock.lock = locked;
+      slip_blocks = {};
+      aid = {};
+      seen = 0;
+      last = closed_first[$] + 11 + LOOP_LATENCY;
+      for (longint number = 0; number <= last; number++) begin
+        int adc[];
+        bit closed;
+        bit late;
+        longint integrator;
+        closed = 1'b0;
+        late = early_slip[$];
+        foreach (closed_first[run]) begin
+          if (number >= closed_first[run] && number < closed_first[run] + 4) closed = 1'b1;
+        end
+        for (int run = closed_first.size() - 1; run >= 0; run--) begin
+          if (number < closed_first[run]) late = !early_slip[run];
+          else if (number < closed_first[run] + 12) begin
+            late = early_slip[run];
+            break;
+          end
+        end
+        adc = new[LANES];
+        for (int lane = 0; lane < LANES; lane++) begin
+          int sym;
+          sym = $urandom_range(0, 3);
+          if (lane == 1) sym = late ? 0 : 3;
+          if (lane == LANES - 1) sym = late ? 3 : 0;
+          adc[lane] = closed ? 32 : levels[sym] + 4;
+        end
+        if (number == service_edge) enter_track();
+        integrator = longint'(model.loop.integrator);
+        model.step(pack(adc), 5'(number), 1'b1, 1'b0);
+        if (model.errors.size() != 0) return model.errors[0];
+        if (model.lock.lock != locked) return $sformatf("lock %0d after edge %0d", model.lock.lock,
+                                                        number);
+        if (model.slip_count > slip_blocks.size()) slip_blocks.push_back(model.last_slip_index);
+        if (seen < slip_blocks.size() && number == slip_blocks[seen] + LOOP_LATENCY - 2) begin
+          aid.push_back(longint'(model.loop.integrator) - integrator -
+                        (longint'(model.get(slip_blocks[seen]).pd_in) <<< 10));
+          seen++;
+        end
+      end
+      return "";
+    endfunction
+
     // One-block lock windows on a closed eye (eye_thr 0, every error above it) at a constant 40,
     // so that every window judged wants a ramp. The ungated AGC at target 40 with one-cycle
     // windows steps down once on block 0 at 44, so vga_code moves after edge 3, and a hold of
@@ -534,6 +600,63 @@ module stg_ref_selftest;
         end
       end
       return "";
+    endfunction
+
+    // One case of check_slip_train; steps gives the expected aid of each slip in aid steps,
+    // late negative
+    function string check_train(input string name, input longint closed_first[$],
+                                input bit early_slip[$], input longint service_edge,
+                                input bit locked, input int steps[$]);
+      stg_ref_scenario #(LANES, VARIANT) scenario;
+      longint slip_blocks[$];
+      longint aid[$];
+      longint step;
+      string reason;
+      step = longint'(gear_acq_default().faid_step) <<< 21;
+      scenario = new();
+      reason = scenario.run_train(closed_first, early_slip, service_edge, locked, slip_blocks, aid);
+      if (reason != "") return {name, ": ", reason};
+      if (slip_blocks.size() != steps.size() || aid.size() != slip_blocks.size())
+        return $sformatf("%s: %0d slips, %0d aids", name, slip_blocks.size(), aid.size());
+      foreach (slip_blocks[slip]) begin
+        if (slip_blocks[slip] != closed_first[slip] + 11)
+          return $sformatf("%s: slip %0d on block %0d", name, slip, slip_blocks[slip]);
+        if (aid[slip] != steps[slip] * step)
+          return $sformatf("%s: slip %0d on block %0d steps F by %0d, expected %0d", name, slip,
+                           slip_blocks[slip], aid[slip], steps[slip] * step);
+      end
+      return "";
+    endfunction
+
+    // In service a slip steps F only with lock 0 and a last slip on its own side fewer than
+    // 1,024 cycles before, kept from every unmasked slip in and out of service. Slips lie on
+    // consecutive blocks, one cycle apart at the loop filter input.
+    function string check_slip_train();
+      string reasons[$];
+      string report;
+      report = "";
+      reasons.push_back(check_train("two late slips out of service", '{20, 80}, '{0, 0}, -1, 0,
+                                    '{-1, -1}));
+      reasons.push_back(check_train("two late slips in service", '{20, 80}, '{0, 0}, 10, 0,
+                                    '{0, -1}));
+      reasons.push_back(check_train("late then early in service", '{20, 80}, '{0, 1}, 10, 0,
+                                    '{0, 0}));
+      reasons.push_back(check_train("late, early, early in service", '{20, 80, 140}, '{0, 1, 1}, 10,
+                                    0, '{0, 0, 1}));
+      reasons.push_back(check_train("two late slips in service with lock", '{20, 80}, '{0, 0}, 10,
+                                    1, '{0, 0}));
+      reasons.push_back(check_train("a train begun out of service", '{20, 80}, '{0, 0}, 50, 0,
+                                    '{-1, -1}));
+      reasons.push_back(check_train("late slips 1,023 cycles apart", '{20, 1043}, '{0, 0}, 10, 0,
+                                    '{0, -1}));
+      reasons.push_back(check_train("late slips 1,024 cycles apart", '{20, 1044}, '{0, 0}, 10, 0,
+                                    '{0, 0}));
+      foreach (reasons[index]) begin
+        if (reasons[index] == "") continue;
+        if (report != "") report = {report, "; "};
+        report = {report, reasons[index]};
+      end
+      return report;
     endfunction
 
     // The gain step moves vga_code after edge 3, so the hold loads 16 on edge 4 and reads 0
@@ -996,7 +1119,7 @@ module stg_ref_selftest;
     expect_equal("no aid in the tracking gear", next.freq, 94);
     set.gear.faid_en = 1'b1;
 
-    // With cdr_service 1 the acquisition gear keeps its slips from F: 3000 << 10 alone
+    // With the aid held the acquisition gear keeps its slips from F: 3000 << 10 alone
     next = loop_step(state, 3000, 0, 1'b1, 1'b0, set, 1'b1);
     expect_equal("late slip in service, F", next.integrator, 3072000);
     expect_equal("late slip in service, f", next.freq, 94);
@@ -2101,6 +2224,14 @@ module stg_ref_selftest;
     begin
       stg_ref_scenario #(16, VARIANT_LR) scenario = new();
       top_check("LR 16 slip aid", scenario.check_slip_aid());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_SR) scenario = new();
+      top_check("SR 16 slip train", scenario.check_slip_train());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 slip train", scenario.check_slip_train());
     end
     begin
       stg_ref_scenario #(32, VARIANT_SR) scenario = new();
