@@ -264,12 +264,12 @@ task automatic learning_curve(input longint start, input string label, input set
     longint at = (result.converged < 0) ? -1 : offset + result.converged * ADAPT_WINDOW;
     bit in_budget = result.converged >= 0 && at <= ADAPT_BUDGET;
     bit quiet = result.worst_window < 0 || result.worst <= 0.0;
-    $display("CURVE %-12s first %6.2f steady %6.2f converged %6d worst excess %6.2f at %6d: %s%s",
+    string verdict = (in_budget && (quiet || !check_rise)) ? "pass" : "fail";
+    if (measure == int'(selected)) verdict = {verdict, " (selected)"};
+    $display("CURVE %-12s first %6.2f steady %6.2f converged %6d worst excess %6.2f at %6d: %s",
              curve_name(curve_lanes_e'(measure)), measure_error(windows[0], curve_lanes_e'(measure)),
              result.steady, at, result.worst,
-             (result.worst_window < 0) ? -1 : offset + result.worst_window * ADAPT_WINDOW,
-             (in_budget && (quiet || !check_rise)) ? "pass" : "fail",
-             (measure == int'(selected)) ? " (selected)" : "");
+             (result.worst_window < 0) ? -1 : offset + result.worst_window * ADAPT_WINDOW, verdict);
   end
 
   converged_at = (results[selected].converged < 0) ? -1 :
