@@ -53,10 +53,11 @@ Benches
      - trim, FFE, slicer and clock recovery on a channel with drift and jitter
      - 32, 160
      - ``cdr``
-   * - ``adapt_lr32``, ``adapt_sr32``; ``adapt_conv_*32``
+   * - ``adapt_lr16``, ``adapt_lr32``, ``adapt_sr32``, ``adapt_lr160``, ``adapt_sr160``;
+       ``adapt_conv_*32``
      - adaptation engine alone; the whole core converging from the preset or a cursor-only
        FFE
-     - 32
+     - 16, 32, 160; 32
      - ``adapt``
    * - ``mon32``, ``mon160``
      - SNR meter, histogram and PRBS checker

@@ -91,10 +91,13 @@ $(eval $(call vbuild,cdr_sr160,stg_cdr_tb,-GLANES=160 -GVARIANT=1\'b1,$(CDR_SOUR
 # ADAPTATION
 ADAPT_SOURCES := $(IF_BLK) rtl/if/stg_dec_if.sv rtl/if/stg_upd_if.sv $(wildcard rtl/adapt/*.sv) rtl/sva/stg_adapt_chk.sv dv/unit/adapt/stg_adapt_tb.sv
 ADAPT_SOURCES += rtl/sva/stg_adapt_cov.sv
-# At 32 lanes the last lane, which the adaptation carries to the next block, lies outside the
-# 16 that it correlates over, so 32 is the smallest size that tells them apart.
+# The decision before the first observation lane is the last lane of the block before at
+# 16 lanes and a lane of the same block at 32 and 160, so the benches cover both.
+$(eval $(call vbuild,adapt_lr16,stg_adapt_tb,-GLANES=16 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_lr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_sr32,stg_adapt_tb,-GLANES=32 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
+$(eval $(call vbuild,adapt_lr160,stg_adapt_tb,-GLANES=160 -GVARIANT=1\'b0,$(ADAPT_SOURCES),-O0))
+$(eval $(call vbuild,adapt_sr160,stg_adapt_tb,-GLANES=160 -GVARIANT=1\'b1,$(ADAPT_SOURCES),-O0))
 $(eval $(call vbuild,adapt_conv_sr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=1,-f rtl/stg_pam4rx_sr.f rtl/top/stg_pam4rx_lr.sv -f rtl/sva_sr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
 $(eval $(call vbuild,adapt_conv_lr32,stg_adapt_conv_tb,-GLANES=32 -GVARIANT=0,-f rtl/stg_pam4rx_lr.f rtl/top/stg_pam4rx_sr.sv -f rtl/sva_lr.f $(TB_PKG) dv/unit/adapt/stg_adapt_conv_tb.sv))
 

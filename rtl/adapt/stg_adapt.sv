@@ -18,7 +18,8 @@ module stg_adapt
   localparam int unsigned NT = ntaps(VARIANT);
   localparam int unsigned NC = adapt_coefs(VARIANT);
   localparam int unsigned POS_W = $clog2(NC);
-  localparam int unsigned WINDOW = ADAPT_LANES + NT - 1;
+  localparam int unsigned OBS_FIRST = obs_first(LANES);
+  localparam int unsigned WINDOW = OBS_LANES + NT - 1;
   localparam int unsigned SUM_W = ADAPT_ACC_W + 1;  // accumulator plus one step
   localparam int unsigned LEAK_BASE = 16;
   localparam int unsigned MU_W = 4;
@@ -53,19 +54,28 @@ module stg_adapt
   end
 
   // PREVIOUS DECISION
-  sym_t sym_last_q;
+  // The lane before the first observation lane, which at 16 lanes is the last of the block before
+  sym_t sym_previous;
 
-  always_ff @(posedge clk_dsp) begin
-    sym_last_q <= slc_dec.sym[LANES-1];
+  if (OBS_FIRST == 0) begin : g_previous_block
+    sym_t sym_last_q;
+
+    always_ff @(posedge clk_dsp) begin
+      sym_last_q <= slc_dec.sym[LANES-1];
+    end
+
+    assign sym_previous = sym_last_q;
+  end else begin : g_same_block
+    assign sym_previous = slc_dec.sym[OBS_FIRST-1];
   end
 
   // CORRELATION
-  logic [ADAPT_LANES-1:0] e_sign;
+  logic [OBS_LANES-1:0] e_sign;
   logic signed [ADAPT_CORR_W-1:0] corr;
 
   always_comb begin
-    for (int k = 0; k < ADAPT_LANES; k++) begin
-      e_sign[k] = slc_dec.err[k][ERR_W-1];
+    for (int k = 0; k < OBS_LANES; k++) begin
+      e_sign[k] = slc_dec.err[OBS_FIRST+k][ERR_W-1];
     end
   end
 
@@ -75,8 +85,8 @@ module stg_adapt
       .position    (position_q),
       .x_sign      (x_sign),
       .e_sign      (e_sign),
-      .sym         (slc_dec.sym[ADAPT_LANES-1:0]),
-      .sym_previous(sym_last_q),
+      .sym         (slc_dec.sym[OBS_FIRST+:OBS_LANES]),
+      .sym_previous(sym_previous),
       .corr        (corr)
   );
 

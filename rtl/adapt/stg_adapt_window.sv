@@ -5,18 +5,19 @@ module stg_adapt_window
     parameter int unsigned LANES = 160,
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
-    localparam int unsigned WINDOW = ADAPT_LANES + NT - 1
+    localparam int unsigned WINDOW = OBS_LANES + NT - 1
 ) (
     input logic clk_dsp,
     stg_blk_if.dst trim_blk,
     stg_set_if.stage sets,
-    output logic [WINDOW-1:0] x_sign  // x_sign[w] = 1 when x_t[w + M - NT + 1] < 0
+    output logic [WINDOW-1:0] x_sign  // x_sign[w] = 1 when x_t[OBS_FIRST + w + M - NT + 1] < 0
 );
 
-  // Block b is complete once block b + LOOKAHEAD is at the trim output
-  localparam int unsigned LOOKAHEAD = (ADAPT_LANES + NT - 2) / LANES;
+  // The span of block b is complete once block b + LOOKAHEAD is at the trim output
+  localparam int unsigned OBS_FIRST = obs_first(LANES);
+  localparam int unsigned LOOKAHEAD = (OBS_FIRST + OBS_LANES + NT - 2) / LANES;
   localparam int unsigned HISTORY = LOOKAHEAD * LANES + NT - 1;
-  localparam int unsigned SPAN = ADAPT_LANES + 2 * (NT - 1);
+  localparam int unsigned SPAN = OBS_LANES + 2 * (NT - 1);
   localparam int unsigned ALIGN = lat_ffe(VARIANT, LANES) + LAT_SLICER - LOOKAHEAD;
 
   // SIGN STREAM
@@ -36,7 +37,7 @@ module stg_adapt_window
   end
 
   assign stream = {block_sign, history};
-  assign span = stream[SPAN-1:0];
+  assign span = stream[OBS_FIRST+:SPAN];
 
   always_ff @(posedge clk_dsp) begin
     history <= stream[HISTORY+LANES-1:LANES];

@@ -7,6 +7,7 @@ module stg_adapt_tb;
 
   localparam int NT = int'(ntaps(VARIANT));
   localparam int NC = NT + 5;
+  localparam int OBS_FIRST = LANES / 2 - 8;  // first of the observation lanes
   localparam int SPAN = int'(ffe_span(VARIANT, LANES));
   localparam int SLICER_DELAY = int'(lat_ffe(VARIANT, LANES)) + 3;  // trim output to slicer output
   localparam int FRAC = 15;
@@ -151,7 +152,7 @@ module stg_adapt_tb;
     e.position = position;
     e.select = select_of(position);
     if (position < NT) begin
-      for (int k = 0; k < 16; k++)
+      for (int k = OBS_FIRST; k < OBS_FIRST + 16; k++)
         g += sgn(slc_err[block][k]) * sgn(samples[block*LANES+k+main-position]);
       mu = int'(set.ctrl.mu_ffe);
       high = int'(set.ctrl.bound_tap);
@@ -159,7 +160,7 @@ module stg_adapt_tb;
       held = set.ctrl.hold_tap[position] && position < count;
       negate = 1;
     end else if (position == NT) begin
-      for (int k = 0; k < 16; k++) begin
+      for (int k = OBS_FIRST; k < OBS_FIRST + 16; k++) begin
         int previous = (k == 0) ? slc_sym[block-1][LANES-1] : slc_sym[block][k-1];
         g += sgn(slc_err[block][k]) * nominal(previous);
       end
@@ -169,7 +170,8 @@ module stg_adapt_tb;
       held = set.ctrl.hold_fb;
     end else begin
       int level = position - NT - 1;
-      for (int k = 0; k < 16; k++) if (slc_sym[block][k] == level) g += sgn(slc_err[block][k]);
+      for (int k = OBS_FIRST; k < OBS_FIRST + 16; k++)
+        if (slc_sym[block][k] == level) g += sgn(slc_err[block][k]);
       mu = int'(set.ctrl.mu_level);
       if (level >= 2) begin
         low  = int'(set.ctrl.level_min);
