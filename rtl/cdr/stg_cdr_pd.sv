@@ -13,10 +13,11 @@ module stg_cdr_pd
     output logic sum_valid,
     output logic sum_tag,
     output logic signed [PD_W-1:0] pd_sum,  // stage 3 input, 0 for an invalid block
-    output logic [EYE_COUNT_W-1:0] closed  // stage 3 input, lanes of 0 to 15 beyond eye_thr
+    output logic [EYE_COUNT_W-1:0] closed  // stage 3 input, observation lanes beyond eye_thr
 );
 
   localparam int unsigned FIRST_LANE = 2;  // lanes 0 and 1 only start the sums
+  localparam int unsigned OBS_FIRST = obs_first(LANES);
   localparam int unsigned TERM_W = ERR_W + 3;  // |pd_k| <= 2 * 3 * 128
   localparam int unsigned GROUP = 16;  // lanes per first-stage sum
   localparam int unsigned FAN = 4;  // first-stage sums per second-stage sum
@@ -43,7 +44,7 @@ module stg_cdr_pd
   logic tag_2;
   section_t [SECTION_COUNT-1:0] section_sum_2;
 
-  logic [EYE_LANES-1:0] beyond;
+  logic [OBS_LANES-1:0] beyond;
   logic [EYE_COUNT_W-1:0] count;
   logic [EYE_COUNT_W-1:0] closed_1;
   logic [EYE_COUNT_W-1:0] closed_2;
@@ -72,14 +73,14 @@ module stg_cdr_pd
   endfunction
 
   always_comb begin
-    for (int k = 0; k < EYE_LANES; k++) begin
-      beyond[k] = magnitude_of(in_dec.err[k]) > {1'b0, eye_thr};
+    for (int k = 0; k < OBS_LANES; k++) begin
+      beyond[k] = magnitude_of(in_dec.err[OBS_FIRST+k]) > {1'b0, eye_thr};
     end
   end
 
   always_comb begin
     count = '0;
-    for (int k = 0; k < EYE_LANES; k++) begin
+    for (int k = 0; k < OBS_LANES; k++) begin
       count = count + EYE_COUNT_W'(beyond[k]);
     end
   end

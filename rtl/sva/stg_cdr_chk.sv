@@ -79,7 +79,7 @@ module stg_cdr_chk
   function automatic int closed_count(err_t [LANES-1:0] err, set_t set);
     int count;
     count = 0;
-    for (int k = 0; k < EYE_LANES; k++) begin
+    for (int k = obs_first(LANES); k < obs_first(LANES) + OBS_LANES; k++) begin
       if ((err[k] < 0 ? -int'(err[k]) : int'(err[k])) > int'(set.ctrl.eye_thr)) count++;
     end
     return count;

@@ -12,6 +12,7 @@ module stg_cdr_tb;
   localparam int PI_LATENCY = 4;
   localparam int MANUAL_APPROACH_MAX = 2 ** (PI_W - 1) + PI_LATENCY + 8;  // half the codes, then the pipe
   localparam int EYE_LANES = 16;
+  localparam int OBS_FIRST = LANES / 2 - 8;  // first of the observation lanes
 
   typedef logic [LANES*ADC_W-1:0] adc_block_t;
 
@@ -364,7 +365,7 @@ module stg_cdr_tb;
             if (magnitude < 0) magnitude = -magnitude;
             if (magnitude > THRESHOLD[t]) begin
               count_all++;
-              if (k < EYE_LANES) count++;
+              if (k >= OBS_FIRST && k < OBS_FIRST + EYE_LANES) count++;
             end
           end
           closed[t] += count;
@@ -1109,7 +1110,7 @@ module stg_cdr_tb;
     for (int d = TRACE_DELAY - 1; d > 0; d--) trace_count[d] = trace_count[d-1];
     for (int t = 0; t < TRACE_THRESHOLDS; t++) begin
       count = 0;
-      for (int k = 0; k < EYE_LANES; k++) begin
+      for (int k = OBS_FIRST; k < OBS_FIRST + EYE_LANES; k++) begin
         magnitude = int'(dec.err[k]);
         if (magnitude < 0) magnitude = -magnitude;
         if (magnitude > TRACE_THRESHOLD[t]) count++;
@@ -1242,13 +1243,13 @@ module stg_cdr_tb;
   // AGC AND SIGNAL DETECT
   localparam real VGA_STEP_DB = 0.25;
 
-  // Mean of |trimmed sample| over lanes 0 to 15, from the bench's own ADC blocks
+  // Mean of |trimmed sample| over the observation lanes, from the bench's own ADC blocks
   task automatic measure_magnitude(int blocks, int gain, output real mean);
     /*verilator no_inline_task*/
     longint total = 0;
     for (int b = 0; b < blocks; b++) begin
       @(posedge clk_dsp);
-      for (int lane = 0; lane < EYE_LANES; lane++) begin
+      for (int lane = OBS_FIRST; lane < OBS_FIRST + EYE_LANES; lane++) begin
         int x = int'(signed'(adc_data[lane*ADC_W+:ADC_W]));
         int trimmed = ((x * 16) * gain + 1024) >>> 11;
         if (trimmed > 127) trimmed = 127;
