@@ -46,7 +46,9 @@ module stg_monitor
   assign prbs_set = sets.view(bits_blk.tag);
 
   // MONITORS
-  stg_snr u_snr (
+  stg_snr #(
+      .LANES(LANES)
+  ) u_snr (
       .clk_dsp   (clk_dsp),
       .rst_dsp_n (rst_dsp_n),
       .ffe_blk   (ffe_blk),

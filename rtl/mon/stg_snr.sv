@@ -1,7 +1,9 @@
-// SNR meter: windowed sums of the squared FFE outputs and slicer errors of lanes 0 to 15.
+// SNR meter: windowed sums of the squared FFE outputs and slicer errors of the observation lanes.
 module stg_snr
   import stg_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 160
+) (
     input  logic                            clk_dsp,
     input  logic                            rst_dsp_n,
            stg_blk_if.dst                   ffe_blk,
@@ -12,7 +14,8 @@ module stg_snr
 );
 
   localparam int unsigned SQUARE_W = 2 * Y_W - 1;  // (-128)^2 = 2^14
-  localparam int unsigned BLOCK_SUM_W = SQUARE_W + $clog2(SNR_LANES);
+  localparam int unsigned OBS_FIRST = obs_first(LANES);
+  localparam int unsigned BLOCK_SUM_W = SQUARE_W + $clog2(OBS_LANES);
   localparam int unsigned WINDOW_W = 16;
   localparam logic [SNR_SUM_W-1:0] SUM_MAX = '1;
 
@@ -23,16 +26,16 @@ module stg_snr
     return square_t'(value * value);
   endfunction
 
-  function automatic block_sum_t add_squares(square_t [SNR_LANES-1:0] squares);
+  function automatic block_sum_t add_squares(square_t [OBS_LANES-1:0] squares);
     block_sum_t total;
     total = '0;
-    for (int unsigned lane = 0; lane < SNR_LANES; lane++) begin
+    for (int unsigned lane = 0; lane < OBS_LANES; lane++) begin
       total += block_sum_t'(squares[lane]);
     end
     return total;
   endfunction
 
-  // Only lanes 0..15 are measured
+  // Only the observation lanes are measured
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{ffe_blk.valid, ffe_blk.tag, slc_dec.sym, slc_dec.flag};
@@ -41,27 +44,27 @@ module stg_snr
   // SIGNAL SQUARES
   // The FFE block reaches the slicer output LAT_SLICER cycles later, so the signal sum
   // takes two stages and one delay register to meet the slicer errors of the same block.
-  square_t    [SNR_LANES-1:0] signal_square_q;
+  square_t    [OBS_LANES-1:0] signal_square_q;
   block_sum_t                 signal_block_q;
   block_sum_t                 signal_aligned_q;
 
   always_ff @(posedge clk_dsp) begin
-    for (int unsigned lane = 0; lane < SNR_LANES; lane++) begin
-      signal_square_q[lane] <= square(ffe_blk.data[lane]);
+    for (int unsigned lane = 0; lane < OBS_LANES; lane++) begin
+      signal_square_q[lane] <= square(ffe_blk.data[OBS_FIRST+lane]);
     end
     signal_block_q   <= add_squares(signal_square_q);
     signal_aligned_q <= signal_block_q;
   end
 
   // ERROR SQUARES
-  square_t    [SNR_LANES-1:0] error_square_q;
+  square_t    [OBS_LANES-1:0] error_square_q;
   block_sum_t                 signal_hold_q;
   logic                       square_valid_q;
   logic                       square_tag_q;
 
   always_ff @(posedge clk_dsp) begin
-    for (int unsigned lane = 0; lane < SNR_LANES; lane++) begin
-      error_square_q[lane] <= square(slc_dec.err[lane]);
+    for (int unsigned lane = 0; lane < OBS_LANES; lane++) begin
+      error_square_q[lane] <= square(slc_dec.err[OBS_FIRST+lane]);
     end
     signal_hold_q <= signal_aligned_q;
   end

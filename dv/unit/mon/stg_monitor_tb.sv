@@ -6,6 +6,7 @@ module stg_monitor_tb;
   parameter variant_e VARIANT = VARIANT_LR;
 
   localparam int BITS = 2 * LANES;
+  localparam int OBS_FIRST = LANES / 2 - 8;  // first of the observation lanes
   localparam int SLICE_DELAY = int'(LAT_TRIM + lat_ffe(VARIANT, LANES));
   localparam int HORIZON = 1 << 20;  // longest test in cycles
   localparam int COUNT_MAX = (1 << HIST_COUNT_W) - 1;
@@ -269,7 +270,7 @@ module stg_monitor_tb;
     if (valid) begin
       signal = 0;
       error  = 0;
-      for (int lane = 0; lane < SNR_LANES; lane++) begin
+      for (int lane = OBS_FIRST; lane < OBS_FIRST + 16; lane++) begin
         signal += y[lane] * y[lane];
         error += e[lane] * e[lane];
       end
