@@ -624,6 +624,20 @@ invalid: the DFE decision carry restarts at level index 0, the precoding carry a
 index 0 and the reliability carry at 0. The clock recovery, the offset tracking, the AGC,
 the adaptation engine and the monitors take in only valid blocks.
 
+Observation lanes
+~~~~~~~~~~~~~~~~~
+
+The AGC and signal detect, the closed count of the clock recovery, the adaptation engine
+and the SNR meter read only the 16 observation lanes of a block, lanes ``OBS_FIRST`` to
+``OBS_FIRST + 15`` with ``OBS_FIRST = LANES / 2 - 8``. These are lanes 0 to 15 at 16
+lanes, 8 to 23 at 32 lanes and 72 to 87 at 160 lanes. The detector is summed over the whole
+block, and the loop therefore locks the phase of the middle of the block, where the
+observation lanes lie. At ±200 ppm the 16 lanes at either edge of a 160-lane block sample
+on average 0.0144 UI off that point, and the histogram's lanes 0 and 1 are among them
+(0.0158 UI). At 32 and 160 lanes every block starts on the same slice, and the observation
+lanes always come from slices ``adc_slice + 8`` to ``adc_slice + 23``. Their mean phase is
+that of the loop only while the slices have no timing skew.
+
 Latency
 -------
 
@@ -700,13 +714,14 @@ The update from block b is used by block b + 3 and later. Tracking the mean rath
 the sign moves an offset that sits inside the inner eye.
 
 The AGC and signal detect share one magnitude measure. Each cycle, ``m`` is the sum of
-``|x_t|`` over lanes 0 to 15 of the trimmed block (0 for an invalid block, ``|-128|`` =
-128). The cycle window is ``2^agc_window`` cycles long, counted by a window counter that
-restarts at the end of each window. ``agc_window`` is read from the set of the block at
-the end of the window. At the end of the window ``mean = min(255, M >> (agc_window + 4))``,
-where M is the sum of ``m`` over the window. Signal detect is set if ``mean >= sd_assert``
-and cleared if ``mean < sd_deassert``, otherwise it holds, and when both conditions hold,
-set wins. It resets to 0. Its falling edge is the loss-of-signal event.
+``|x_t|`` over the `Observation lanes`_ of the trimmed block (0 for an invalid block,
+``|-128|`` = 128). The cycle window is ``2^agc_window`` cycles long, counted by a window
+counter that restarts at the end of each window. ``agc_window`` is read from the set of the
+block at the end of the window. At the end of the window
+``mean = min(255, M >> (agc_window + 4))``, where M is the sum of ``m`` over the window.
+Signal detect is set if ``mean >= sd_assert`` and cleared if ``mean < sd_deassert``,
+otherwise it holds, and when both conditions hold, set wins. It resets to 0. Its falling
+edge is the loss-of-signal event.
 
 The window counter advances once per cycle with the block at the trim output and starts
 at 0 on the first cycle after the DSP reset. A window ends on the cycle the counter is at
@@ -1051,14 +1066,15 @@ For each slicer block, with decisions d, errors e and rail flags of the slicer:
    pd_k   = v_k * (e_k * a(d_{k-1}) - e_{k-1} * a(d_k))        k = 2 .. LANES-1
    g_k    = v_k * e_{k-1} * a(d_{k-1})                         k = 2 .. LANES-1
    pd_sum = sum of pd_k - ((h * sum of g_k + 64) >>> 7)        20 bits signed
-   c      = number of lanes k in 0 .. 15 with |e_k| > eye_thr      0 .. 16
+   c      = number of observation lanes k with |e_k| > eye_thr    0 .. 16
 
 Lanes 0 and 1 only start the sums, so the detector needs nothing from the previous block.
 The rail flags act on the two sums alone, and the closed count, the adaptation and the
-monitors use the errors of every lane. ``h`` is alpha as the slicer used it for the block,
-which an adaptation update may have changed in the set since. ``c`` is the
-closed count of the block (``|-128|`` = 128). ``eye_thr`` and every other clock-recovery
-field come from the set named by the block's tag.
+monitors take the errors of their lanes whatever the flags. The closed count reads the
+`Observation lanes`_. ``h`` is alpha as the slicer used it for the block, which an
+adaptation update may have changed in the set since. ``c`` is the closed count of the block
+(``|-128|`` = 128). ``eye_thr`` and every other clock-recovery field come from the set
+named by the block's tag.
 
 The second sum makes the detector blind to the scale of the signal against the references.
 With levels ``lambda * a(d)`` and the pulse samples ``H_j`` at the FFE output, the mean of
@@ -1418,7 +1434,7 @@ Adaptation
 
 The adaptation engine adapts the FFE taps, the feedback tap and the four levels of the
 working set by sign-sign LMS. It visits one coefficient per valid slicer block and
-correlates over lanes 0 to 15 of that block only, so one correlator serves every
+correlates over the `Observation lanes`_ of that block only, so one correlator serves every
 coefficient at any ``LANES``.
 
 Visiting order
@@ -1473,9 +1489,11 @@ blocks (29 in LR, 13 in SR), and a held coefficient keeps its slot.
 Correlation
 ~~~~~~~~~~~
 
-The update from block b uses the slicer decisions ``d_k`` and errors ``e_k`` of lanes
-``k = 0 .. 15`` of block b, and ``M = main`` and ``N = ntaps`` of block b's set. ``d_{-1}``
-is the last decision of slicer block b - 1, which is the one the slicer used for lane 0.
+The update from block b uses the slicer decisions ``d_k`` and errors ``e_k`` of the
+observation lanes ``k = OBS_FIRST .. OBS_FIRST + 15`` of block b, and ``M = main`` and
+``N = ntaps`` of block b's set. ``d_{OBS_FIRST-1}`` is the decision the slicer used for the
+first observation lane. It is lane ``OBS_FIRST - 1`` of block b at 32 and 160 lanes, and
+the last decision of slicer block b - 1 at 16 lanes.
 With ``sgn(v)`` = -1 for ``v < 0`` and +1 otherwise (so ``sgn(0)`` = +1), the correlation
 ``g`` of the visited coefficient is:
 
@@ -1486,10 +1504,10 @@ With ``sgn(v)`` = -1 for ``v < 0`` and +1 otherwise (so ``sgn(0)`` = +1), the co
    level i:     g = sum over k with d_k = i of sgn(e_k)                 -16 .. 16
 
 ``x_t`` are the trimmed samples indexed relative to lane 0 of block b, as for the FFE, so
-the tap regressor spans ``x_t[M - NT + 1]`` to ``x_t[15 + M]``. Every sample it reads
-belongs to a trimmed block that FFE block b drew on, so a valid slicer block never
-correlates over an invalid sample. The feedback regressor is the nominal symbol value
-of the previous decision, not its sign.
+the tap regressor spans ``x_t[OBS_FIRST + M - NT + 1]`` to ``x_t[OBS_FIRST + 15 + M]``.
+Every sample it reads belongs to a trimmed block that FFE block b drew on, so a valid
+slicer block never correlates over an invalid sample. The feedback regressor is the nominal
+symbol value of the previous decision, not its sign.
 
 Accumulator and update
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1527,11 +1545,12 @@ With ``M`` or ``N`` outside the ranges of `FFE`_ the written values are unspecif
 stay within their bounds and the holds are kept.
 
 The hardware keeps only the sign bits of the trimmed samples. Once block b is complete at
-the trim output, the 16 + NT - 1 signs from ``x_t[M - NT + 1]`` to ``x_t[15 + M]`` are
-selected and delayed to the slicer output of block b. One correlator and one accumulator
-datapath serve every coefficient, and the fractions sit in a ring that rotates with every
-valid slicer block. A coefficient is read again only NC valid blocks after its last visit,
-at least 13 cycles, so its previous update has always reached the working set by then.
+the trim output, the 16 + NT - 1 signs from ``x_t[OBS_FIRST + M - NT + 1]`` to
+``x_t[OBS_FIRST + 15 + M]`` are selected and delayed to the slicer output of block b. One
+correlator and one accumulator datapath serve every coefficient, and the fractions sit in a
+ring that rotates with every valid slicer block. A coefficient is read again only NC valid
+blocks after its last visit, at least 13 cycles, so its previous update has always reached
+the working set by then.
 
 Timing, tags and flips
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2054,7 +2073,7 @@ two latencies are used:
 SNR meter
 ~~~~~~~~~
 
-For every valid slicer block the meter forms, over lanes 0 to 15:
+For every valid slicer block the meter forms, over the `Observation lanes`_:
 
 .. code-block:: text
 
