@@ -37,9 +37,9 @@ Benches
      - register file and commit controller, with a sequencer port driven by the testbench
      - 
      - ``ctl``
-   * - ``trim16``
+   * - ``trim16``, ``trim160``
      - input trim, offset tracking, AGC and signal detect
-     - 16
+     - 16, 160
      - ``trim``
    * - ``ffe_lr16``, ``ffe_lr32``, ``ffe_sr16``
      - FFE against the model's FFE
@@ -53,10 +53,11 @@ Benches
      - trim, FFE, slicer and clock recovery on a channel with drift and jitter
      - 32, 160
      - ``cdr``
-   * - ``adapt_lr32``, ``adapt_sr32``; ``adapt_conv_*32``
+   * - ``adapt_lr16``, ``adapt_lr32``, ``adapt_sr32``, ``adapt_lr160``, ``adapt_sr160``;
+       ``adapt_conv_*32``
      - adaptation engine alone; the whole core converging from the preset or a cursor-only
        FFE
-     - 32
+     - 16, 32, 160; 32
      - ``adapt``
    * - ``mon32``, ``mon160``
      - SNR meter, histogram and PRBS checker
@@ -586,7 +587,7 @@ Features
      - ``ctl_*_cmd``, ``ctl_*_snapshot``
      - ``a_snapshot``
    * - input trim, offset tracking by the mean, AGC, signal detect
-     - ``trim16_random``, ``*_offset_*``, ``*_agc_*``, ``*_sigdet_*``, ``cdr_*_agc_up``,
+     - ``trim*_random``, ``*_offset_*``, ``*_agc_*``, ``*_sigdet_*``, ``cdr_*_agc_up``,
        ``cdr_*_agc_down``, ``cdr_*_sigdet``
      - ``stg_trim_chk``
    * - FFE of every tap count and cursor position, invalid blocks, saturation
