@@ -642,7 +642,8 @@ package stg_ref_pkg;
 
   localparam int REF_SLIP_TRAIN = 1024;  // cycles within which a slip continues a train
 
-  // Side and age of the last unmasked slip, no side after the DSP reset
+  // Side and age of the last unmasked slip. The DSP reset saturates the age, which stands for
+  // no last slip.
   typedef struct packed {
     side_e side;
     logic [10:0] age;  // cycles, saturating at REF_SLIP_TRAIN
