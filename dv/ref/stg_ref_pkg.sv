@@ -642,42 +642,70 @@ package stg_ref_pkg;
 
   localparam int REF_SLIP_TRAIN = 1024;  // cycles within which a slip continues a train
 
-  // Side and age of the last unmasked slip. The DSP reset saturates the age, which stands for
-  // no last slip.
+  // K, A, S and G of the clock recovery. An updating slip is an unmasked slip of a block whose
+  // set is not in manual mode. The DSP reset leaves no train (count 0, age saturated).
   typedef struct packed {
-    side_e side;
-    logic [10:0] age;  // cycles, saturating at REF_SLIP_TRAIN
+    logic [1:0] count;  // K, slips in the train, 2 for two or more
+    logic aided;  // A, a slip of the train has stepped f
+    side_e side;  // S, side of the last slip of the train
+    logic [10:0] age;  // G, cycles since that slip, saturating at REF_SLIP_TRAIN
   } slip_train_t;
-
-  // In service a slip steps f only with lock 0 and a last slip on its own side younger than
-  // REF_SLIP_TRAIN, so that an isolated slip of a level step never moves f
-  function automatic bit service_holds_aid(slip_train_t train, bit late, bit early, bit service,
-                                           bit locked);
-    side_e side;
-    side = late ? SIDE_LATE : (early ? SIDE_EARLY : SIDE_NONE);
-    if (!service) return 1'b0;
-    return locked || side == SIDE_NONE || train.side != side || int'(train.age) >= REF_SLIP_TRAIN;
-  endfunction
-
-  // One cycle of the train state, with the unmasked slips of the block at the loop filter input.
-  // The age on a cycle is the number of cycles since the cycle of the last slip.
-  function automatic slip_train_t slip_train_step(slip_train_t train, bit late, bit early);
-    slip_train_t next;
-    next = train;
-    if (late || early) begin
-      next.side = late ? SIDE_LATE : SIDE_EARLY;
-      next.age  = 11'd1;
-    end else if (int'(train.age) < REF_SLIP_TRAIN) begin
-      next.age = train.age + 1;
-    end
-    return next;
-  endfunction
 
   function automatic slip_train_t slip_train_reset();
     slip_train_t train;
-    train.side = SIDE_NONE;
-    train.age  = 11'(REF_SLIP_TRAIN);
+    train.count = '0;
+    train.aided = 1'b0;
+    train.side  = SIDE_EARLY;
+    train.age   = 11'(REF_SLIP_TRAIN);
     return train;
+  endfunction
+
+  function automatic bit train_live(slip_train_t train);
+    return train.count != 0 && int'(train.age) < REF_SLIP_TRAIN;
+  endfunction
+
+  function automatic bit train_continues(slip_train_t train, side_e side);
+    return train_live(train) && (train.aided || train.side == side);
+  endfunction
+
+  // In service a slip steps f only with lock 0 on a train that it continues, from the train's
+  // third slip on or once the train has stepped f. An isolated false slip of a level step and a
+  // pair of them never move f.
+  function automatic bit service_holds_aid(slip_train_t train, side_e side, bit service,
+                                           bit locked);
+    if (!service) return 1'b0;
+    return locked || !train_continues(train, side) || !(train.aided || train.count == 2'd2);
+  endfunction
+
+  // A live train that has stepped f or holds two slips keeps a window in service from a ramp
+  function automatic bit train_holds_escape(slip_train_t train);
+    return train_live(train) && (train.aided || train.count == 2'd2);
+  endfunction
+
+  // One edge of the train state, with the updating slip of the cycle (if any) and whether it
+  // stepped f. The clears of a gain change (the edge the level hold loads on), a rise of lock
+  // and the start of a ramp read the state before the edge and give way to an updating slip.
+  function automatic slip_train_t slip_train_step(slip_train_t train, bit updating, side_e side,
+                                                  bit stepped, bit gain_change, bit lock_rise,
+                                                  bit ramp_start);
+    slip_train_t next;
+    next = train;
+    if (updating) begin
+      next.side = side;
+      next.age  = 11'd1;
+      if (train_continues(train, side)) begin
+        next.count = 2'd2;
+        next.aided = train.aided || stepped;
+      end else begin
+        next.count = 2'd1;
+        next.aided = stepped;
+      end
+      return next;
+    end
+    if (int'(train.age) < REF_SLIP_TRAIN) next.age = train.age + 1;
+    if ((gain_change || ramp_start) && !train.aided) next.count = '0;
+    if ((gain_change && train.aided) || lock_rise) next.aided = 1'b0;
+    return next;
   endfunction
 
   localparam int unsigned FREQ_ACC_W = FREQ_W + FREQ_ACC_FRAC;
@@ -943,9 +971,11 @@ package stg_ref_pkg;
     return (hold != 0) ? hold - 1 : hold;
   endfunction
 
-  // In service a window judged in lock or inside the level hold starts no ramp
-  function automatic bit escape_held(bit service, bit locked, logic [LEVEL_HOLD_W-1:0] hold);
-    return service && (locked || hold != 0);
+  // In service a window judged in lock, inside the level hold or on a holding slip train starts
+  // no ramp
+  function automatic bit escape_held(bit service, bit locked, logic [LEVEL_HOLD_W-1:0] hold,
+                                     bit train_hold);
+    return service && (locked || hold != 0 || train_hold);
   endfunction
 
   typedef struct packed {
@@ -1642,6 +1672,10 @@ package stg_ref_pkg;
       bit was_locked;
       bit start_ramp;
       bit start_tag;
+      bit gain_change;
+      bit updating;
+      bit stepped;
+      side_e side;
       int pd_in;
       int closed;
       int freq;
@@ -1667,7 +1701,8 @@ package stg_ref_pkg;
         judged.push_back(report);
         if (judged.size() > JUDGED_HISTORY) void'(judged.pop_front());
         if (!ramp.on && escape_wanted(judge_window, judge_set)) begin
-          if (escape_held(cdr_service, was_locked, level_hold)) ramps_held++;
+          if (escape_held(cdr_service, was_locked, level_hold, train_holds_escape(train)))
+            ramps_held++;
           else start_ramp = 1'b1;
         end
         start_tag = judge_window.tag;
@@ -1693,8 +1728,8 @@ package stg_ref_pkg;
       block.pd_in = block.pd_sums[cdr_scale];
 
       // Level hold, on the edge after a change of vga_code or a fall of lock
-      level_hold = level_hold_step(level_hold, vga_cycle != vga_last || lock_fell,
-                                   int'(set.ctrl.agc_window));
+      gain_change = vga_cycle != vga_last;
+      level_hold = level_hold_step(level_hold, gain_change || lock_fell, int'(set.ctrl.agc_window));
       vga_last = vga_cycle;
       lock_fell = was_locked && !lock.lock;
 
@@ -1719,10 +1754,15 @@ package stg_ref_pkg;
         slip_count++;
         last_slip_index = number;
       end
-      front_aid_held = service_holds_aid(train, late, early, cdr_service, was_locked);
-      if ((late || early) && set.gear.faid_en && !set.ctrl.cdr_manual && !front_aid_held)
-        slips_aided++;
-      train = slip_train_step(train, late, early);
+
+      // Slip train, from the state before this edge
+      side = late ? SIDE_LATE : SIDE_EARLY;
+      updating = (late || early) && !set.ctrl.cdr_manual;
+      front_aid_held = service_holds_aid(train, side, cdr_service, was_locked);
+      stepped = updating && set.gear.faid_en && !front_aid_held;
+      if (stepped) slips_aided++;
+      train = slip_train_step(train, updating, side, stepped, gain_change, lock.lock && !was_locked,
+                              start_ramp);
       if (start_ramp) begin
         ramp_next.on = 1'b1;
         ramp_next.tag = start_tag;

@@ -395,37 +395,76 @@ module stg_ref_selftest;
       return "";
     endfunction
 
+    // Lock settings of run_train: windows of 2^15 blocks never judged, with lock held at 0 or
+    // at 1, or windows of 16 blocks judged with lock_good 3, or with lock_pd_thr 0, so that lock
+    // never rises
+    localparam int LOCK_LOW = 0;
+    localparam int LOCK_HIGH = 1;
+    localparam int LOCK_JUDGED = 2;
+    localparam int LOCK_NEVER = 3;
+    localparam longint EXCURSION_BLOCKS = 40;
+
+    typedef struct {
+      longint service_edge;  // TRACK from the cycle that ends with this edge, -1 for never
+      int lock_mode;
+      longint gain_edge;  // vga_code moves after the edge before it, -1 for never
+      longint manual_block;  // at the loop filter input in manual mode, -1 for none
+      longint excursion_first;  // first of EXCURSION_BLOCKS closed blocks, -1 for none
+    } train_options_t;
+
+    function train_options_t train_options(longint service_edge, int lock_mode);
+      train_options_t options;
+      options.service_edge = service_edge;
+      options.lock_mode = lock_mode;
+      options.gain_edge = -1;
+      options.manual_block = -1;
+      options.excursion_first = -1;
+      return options;
+    endfunction
+
     // Four closed blocks from each start in closed_first, as in run_slip, with late blocks
     // before each run and early blocks for eight blocks after it, or the reverse where
-    // early_slip is set, so that run i is judged as one slip on block closed_first[i] + 11.
-    // Lock windows of 2^15 blocks are never judged, so lock stays 0, or 1 with locked. The
-    // sequencer is in TRACK from the cycle that ends with edge service_edge (-1 for never).
-    // aid[i] is the change of F beyond pd_in << 10 on the edge on which slip i reaches F.
+    // early_slip is set, so that run i is judged as one slip on block closed_first[i] + 11. An
+    // excursion closes the eye without a change of side, so it is judged as no slip. The AGC is
+    // off, and a gain change moves vga_code by hand. aid[i] is the change of F beyond
+    // pd_in << 10 on the edge on which slip i reaches F, and locked[i] the lock output on the
+    // cycle of slip i.
     function string run_train(input longint closed_first[$], input bit early_slip[$],
-                              input longint service_edge, input bit locked,
-                              output longint slip_blocks[$], output longint aid[$]);
+                              input train_options_t options, output longint slip_blocks[$],
+                              output longint aid[$], output bit locked[$]);
       int levels[4] = '{-48, -16, 16, 48};
       longint last;
       int seen;
+      bit held_lock;
+      held_lock = options.lock_mode == LOCK_HIGH;
       for (int tag = 0; tag < 2; tag++) begin
         for (int level = 0; level < 4; level++)
         model.sets[tag].coef.level[level] = LEVEL_W'(levels[level]);
         model.sets[tag].coef.feedback = '0;
         model.sets[tag].ctrl.eye_thr = 8'd8;
         model.sets[tag].ctrl.agc_window = 4'd0;
-        model.sets[tag].ctrl.lock_window = 4'd15;
+        model.sets[tag].ctrl.agc_en = 1'b0;
+        model.sets[tag].ctrl.lock_window = (options.lock_mode >= LOCK_JUDGED) ? 4'd4 : 4'd15;
+        model.sets[tag].ctrl.lock_good = 2'd3;
+        if (options.lock_mode == LOCK_NEVER) model.sets[tag].ctrl.lock_pd_thr = '0;
       end
-      model.lock.lock = locked;
+      model.lock.lock = held_lock;
       slip_blocks = {};
       aid = {};
+      locked = {};
       seen = 0;
-      last = closed_first[$] + 11 + LOOP_LATENCY;
+      last = closed_first[$] + 11;
+      if (options.excursion_first + EXCURSION_BLOCKS + 40 > last)
+        last = options.excursion_first + EXCURSION_BLOCKS + 40;
+      last += LOOP_LATENCY;
       for (longint number = 0; number <= last; number++) begin
         int adc[];
         bit closed;
         bit late;
+        bit lock_before;
         longint integrator;
-        closed = 1'b0;
+        closed = options.excursion_first >= 0 && number >= options.excursion_first &&
+            number < options.excursion_first + EXCURSION_BLOCKS;
         late = early_slip[$];
         foreach (closed_first[run]) begin
           if (number >= closed_first[run] && number < closed_first[run] + 4) closed = 1'b1;
@@ -445,13 +484,20 @@ module stg_ref_selftest;
           if (lane == LANES - 1) sym = late ? 3 : 0;
           adc[lane] = closed ? 32 : levels[sym] + 4;
         end
-        if (number == service_edge) enter_track();
+        if (number == options.service_edge) enter_track();
+        if (number == options.gain_edge) model.agc.vga_code++;
+        for (int tag = 0; tag < 2; tag++)
+        model.sets[tag].ctrl.cdr_manual = number == options.manual_block + LOOP_LATENCY - 3;
         integrator = longint'(model.loop.integrator);
+        lock_before = model.lock.lock;
         model.step(pack(adc), 5'(number), 1'b1, 1'b0);
         if (model.errors.size() != 0) return model.errors[0];
-        if (model.lock.lock != locked) return $sformatf("lock %0d after edge %0d", model.lock.lock,
-                                                        number);
-        if (model.slip_count > slip_blocks.size()) slip_blocks.push_back(model.last_slip_index);
+        if (options.lock_mode != LOCK_JUDGED && model.lock.lock != held_lock)
+          return $sformatf("lock %0d after edge %0d", model.lock.lock, number);
+        if (model.slip_count > slip_blocks.size()) begin
+          slip_blocks.push_back(model.last_slip_index);
+          locked.push_back(lock_before);
+        end
         if (seen < slip_blocks.size() && number == slip_blocks[seen] + LOOP_LATENCY - 2) begin
           aid.push_back(longint'(model.loop.integrator) - integrator -
                         (longint'(model.get(slip_blocks[seen]).pd_in) <<< 10));
@@ -603,60 +649,136 @@ module stg_ref_selftest;
     endfunction
 
     // One case of check_slip_train; steps gives the expected aid of each slip in aid steps,
-    // late negative
+    // late negative, or DONT_CARE for a slip in manual mode, which moves F by other rules, and
+    // lock_steps the lock output expected on the cycle of each slip
+    localparam int DONT_CARE = 9;
+
     function string check_train(input string name, input longint closed_first[$],
-                                input bit early_slip[$], input longint service_edge,
-                                input bit locked, input int steps[$]);
+                                input bit early_slip[$], input train_options_t options,
+                                input int steps[$], input bit lock_steps[$] = {});
       stg_ref_scenario #(LANES, VARIANT) scenario;
       longint slip_blocks[$];
       longint aid[$];
+      bit locked[$];
       longint step;
       string reason;
       step = longint'(gear_acq_default().faid_step) <<< 21;
       scenario = new();
-      reason = scenario.run_train(closed_first, early_slip, service_edge, locked, slip_blocks, aid);
+      reason = scenario.run_train(closed_first, early_slip, options, slip_blocks, aid, locked);
       if (reason != "") return {name, ": ", reason};
       if (slip_blocks.size() != steps.size() || aid.size() != slip_blocks.size())
         return $sformatf("%s: %0d slips, %0d aids", name, slip_blocks.size(), aid.size());
       foreach (slip_blocks[slip]) begin
         if (slip_blocks[slip] != closed_first[slip] + 11)
           return $sformatf("%s: slip %0d on block %0d", name, slip, slip_blocks[slip]);
-        if (aid[slip] != steps[slip] * step)
+        if (lock_steps.size() > slip && locked[slip] != lock_steps[slip])
+          return $sformatf("%s: lock %0d on the cycle of slip %0d", name, locked[slip], slip);
+        if (steps[slip] != DONT_CARE && aid[slip] != steps[slip] * step)
           return $sformatf("%s: slip %0d on block %0d steps F by %0d, expected %0d", name, slip,
                            slip_blocks[slip], aid[slip], steps[slip] * step);
       end
       return "";
     endfunction
 
-    // In service a slip steps F only with lock 0 and a last slip on its own side fewer than
-    // 1,024 cycles before, kept from every unmasked slip in and out of service. Slips lie on
-    // consecutive blocks, one cycle apart at the loop filter input.
+    // In service a slip steps F only with lock 0 on a train of slips each at most 1,023 cycles
+    // after the one before, from the third on one side or once the train has stepped F, on
+    // either side then. Every unmasked slip outside manual mode updates the train, in and out of
+    // service, and a gain change ends a train that has not stepped F. Slips lie on consecutive
+    // blocks, one cycle apart at the loop filter input.
     function string check_slip_train();
+      train_options_t low;
+      train_options_t high;
+      train_options_t late_service;
+      train_options_t options;
       string reasons[$];
       string report;
       report = "";
-      reasons.push_back(check_train("two late slips out of service", '{20, 80}, '{0, 0}, -1, 0,
-                                    '{-1, -1}));
-      reasons.push_back(check_train("two late slips in service", '{20, 80}, '{0, 0}, 10, 0,
-                                    '{0, -1}));
-      reasons.push_back(check_train("late then early in service", '{20, 80}, '{0, 1}, 10, 0,
+      low = train_options(10, LOCK_LOW);
+      high = train_options(10, LOCK_HIGH);
+      late_service = train_options(50, LOCK_LOW);
+      reasons.push_back(check_train("two late slips out of service", '{20, 80}, '{0, 0},
+                                    train_options(-1, LOCK_LOW), '{-1, -1}));
+      reasons.push_back(check_train("two late slips in service", '{20, 80}, '{0, 0}, low,
                                     '{0, 0}));
-      reasons.push_back(check_train("late, early, early in service", '{20, 80, 140}, '{0, 1, 1}, 10,
-                                    0, '{0, 0, 1}));
-      reasons.push_back(check_train("two late slips in service with lock", '{20, 80}, '{0, 0}, 10,
-                                    1, '{0, 0}));
-      reasons.push_back(check_train("a train begun out of service", '{20, 80}, '{0, 0}, 50, 0,
-                                    '{-1, -1}));
-      reasons.push_back(check_train("late slips 1,023 cycles apart", '{20, 1043}, '{0, 0}, 10, 0,
-                                    '{0, -1}));
-      reasons.push_back(check_train("late slips 1,024 cycles apart", '{20, 1044}, '{0, 0}, 10, 0,
-                                    '{0, 0}));
+      reasons.push_back(check_train("three late slips in service", '{20, 80, 140}, '{0, 0, 0}, low,
+                                    '{0, 0, -1}));
+      reasons.push_back(check_train("four late slips in service", '{20, 80, 140, 200},
+                                    '{0, 0, 0, 0}, low, '{0, 0, -1, -1}));
+      reasons.push_back(check_train("late, then three early in service", '{20, 80, 140, 200},
+                                    '{0, 1, 1, 1}, low, '{0, 0, 0, 1}));
+      reasons.push_back(check_train("three late slips in service with lock", '{20, 80, 140},
+                                    '{0, 0, 0}, high, '{0, 0, 0}));
+      reasons.push_back(check_train("a train begun out of service", '{20, 80}, '{0, 0},
+                                    late_service, '{-1, -1}));
+      reasons.push_back(check_train("an aided train turns", '{20, 80}, '{0, 1}, late_service,
+                                    '{-1, 1}));
+      reasons.push_back(check_train("third slip 1,023 cycles after the second", '{20, 80, 1103},
+                                    '{0, 0, 0}, low, '{0, 0, -1}));
+      reasons.push_back(check_train("third slip 1,024 cycles after the second", '{20, 80, 1104},
+                                    '{0, 0, 0}, low, '{0, 0, 0}));
+      options = low;
+      options.gain_edge = 110;
+      reasons.push_back(check_train("a gain change between the second and the third",
+                                    '{20, 80, 140, 200, 260}, '{0, 0, 0, 0, 0}, options,
+                                    '{0, 0, 0, 0, -1}));
+      options = late_service;
+      options.gain_edge = 110;
+      reasons.push_back(check_train("a gain change in an aided train", '{20, 80, 140, 200},
+                                    '{0, 0, 1, 1}, options, '{-1, -1, 0, 0}));
+      options = low;
+      options.manual_block = 91;
+      reasons.push_back(check_train("the second slip in manual mode", '{20, 80, 140, 200},
+                                    '{0, 0, 0, 0}, options, '{0, DONT_CARE, 0, -1}));
+
+      // Lock rises after the first slip, which steps F out of service, and falls with the
+      // window of the second, so the rise has taken the aid from the train before the turn
+      reasons.push_back(check_train("a rise of lock in an aided train", '{20, 200, 260},
+                                    '{0, 1, 1}, train_options(50, LOCK_JUDGED), '{-1, 0, 0},
+                                    '{0, 1, 0}));
       foreach (reasons[index]) begin
         if (reasons[index] == "") continue;
         if (report != "") report = {report, "; "};
         report = {report, reasons[index]};
       end
       return report;
+    endfunction
+
+    // A window on a closed eye without a slip wants a ramp. In service a live train of two
+    // slips holds it, one slip does not, and the ramp then ends the train. Out of service no
+    // train holds a ramp.
+    function string check_escape_train();
+      string names[3] = '{"two slips in service", "one slip in service",
+                          "two slips out of service"};
+      int slips[3] = '{2, 1, 2};
+      longint service_edges[3] = '{10, 10, -1};
+      bit held[3] = '{1'b1, 1'b0, 1'b0};
+      foreach (names[index]) begin
+        stg_ref_scenario #(LANES, VARIANT) scenario;
+        train_options_t options;
+        longint closed_first[$];
+        bit early_slip[$];
+        longint slip_blocks[$];
+        longint aid[$];
+        bit locked[$];
+        string reason;
+        closed_first = (slips[index] == 2) ? '{20, 80} : '{20};
+        early_slip = (slips[index] == 2) ? '{0, 0} : '{0};
+        options = train_options(service_edges[index], LOCK_NEVER);
+        options.excursion_first = 140;
+        scenario = new();
+        reason = scenario.run_train(closed_first, early_slip, options, slip_blocks, aid, locked);
+        if (reason != "") return {names[index], ": ", reason};
+        if (slip_blocks.size() != slips[index])
+          return $sformatf("%s: %0d slips", names[index], slip_blocks.size());
+        if (held[index] ? (scenario.model.ramps != 0 || scenario.model.ramps_held == 0) :
+            scenario.model.ramps == 0)
+          return $sformatf("%s: %0d ramps, %0d held", names[index], scenario.model.ramps,
+                           scenario.model.ramps_held);
+        if (slips[index] == 1 && scenario.model.train.count != 0)
+          return $sformatf("%s: K %0d after the ramp", names[index],
+                           scenario.model.train.count);
+      end
+      return "";
     endfunction
 
     // The gain step moves vga_code after edge 3, so the hold loads 16 on edge 4 and reads 0
@@ -1453,11 +1575,113 @@ module stg_ref_selftest;
     hold = level_hold_step(hold, 1'b0, 6);
     expect_equal("level hold reaches 0", hold, 0);
 
-    // The hold and lock stop a ramp only in service
-    expect_equal("in service, in lock", escape_held(1'b1, 1'b1, '0), 1);
-    expect_equal("in service, count 1", escape_held(1'b1, 1'b0, 20'd1), 1);
-    expect_equal("in service, count 0, no lock", escape_held(1'b1, 1'b0, '0), 0);
-    expect_equal("out of service, in lock, count 1024", escape_held(1'b0, 1'b1, 20'd1024), 0);
+    // The hold, lock and a holding slip train stop a ramp only in service
+    expect_equal("in service, in lock", escape_held(1'b1, 1'b1, '0, 1'b0), 1);
+    expect_equal("in service, count 1", escape_held(1'b1, 1'b0, 20'd1, 1'b0), 1);
+    expect_equal("in service, count 0, no lock", escape_held(1'b1, 1'b0, '0, 1'b0), 0);
+    expect_equal("in service, slip train", escape_held(1'b1, 1'b0, '0, 1'b1), 1);
+    expect_equal("out of service, in lock, count 1024, slip train",
+                 escape_held(1'b0, 1'b1, 20'd1024, 1'b1), 0);
+  endtask
+
+  // SLIP TRAIN STATE
+
+  function automatic slip_train_t train_of(int count, bit aided, side_e side, int age);
+    slip_train_t train;
+    train.count = 2'(count);
+    train.aided = aided;
+    train.side  = side;
+    train.age   = 11'(age);
+    return train;
+  endfunction
+
+  task automatic test_train_hand();
+    slip_train_t train;
+    train = slip_train_reset();
+    expect_equal("no live train after the reset", train_live(train), 0);
+    expect_equal("age saturated after the reset", train.age, 1024);
+
+    // First slip, then the age up to its saturation
+    train = slip_train_step(train, 1'b1, SIDE_LATE, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("first slip: K", train.count, 1);
+    expect_equal("first slip: A", train.aided, 0);
+    expect_equal("first slip: S", train.side, SIDE_LATE);
+    expect_equal("first slip: G", train.age, 1);
+    for (int edge_count = 0; edge_count < 1022; edge_count++)
+      train = slip_train_step(train, 1'b0, SIDE_LATE, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("G 1,023", train.age, 1023);
+    expect_equal("live at G 1,023", train_live(train), 1);
+    train = slip_train_step(train, 1'b0, SIDE_LATE, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("G 1,024", train.age, 1024);
+    expect_equal("not live at G 1,024", train_live(train), 0);
+    train = slip_train_step(train, 1'b0, SIDE_LATE, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("G saturates", train.age, 1024);
+
+    // Continuing, and the aid in service from the third slip or once aided
+    train = train_of(1, 1'b0, SIDE_LATE, 5);
+    expect_equal("same side continues", train_continues(train, SIDE_LATE), 1);
+    expect_equal("other side does not continue", train_continues(train, SIDE_EARLY), 0);
+    expect_equal("second slip held in service", service_holds_aid(train, SIDE_LATE, 1'b1, 1'b0),
+                 1);
+    expect_equal("any slip aided out of service",
+                 service_holds_aid(train, SIDE_EARLY, 1'b0, 1'b1), 0);
+    train = slip_train_step(train, 1'b1, SIDE_LATE, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("second slip: K", train.count, 2);
+    expect_equal("third slip aided", service_holds_aid(train, SIDE_LATE, 1'b1, 1'b0), 0);
+    expect_equal("third slip held in lock", service_holds_aid(train, SIDE_LATE, 1'b1, 1'b1), 1);
+    expect_equal("third slip on the other side held",
+                 service_holds_aid(train, SIDE_EARLY, 1'b1, 1'b0), 1);
+    train = slip_train_step(train, 1'b1, SIDE_LATE, 1'b1, 1'b0, 1'b0, 1'b0);
+    expect_equal("aided train: A", train.aided, 1);
+    expect_equal("aided train turns", service_holds_aid(train, SIDE_EARLY, 1'b1, 1'b0), 0);
+    train = slip_train_step(train, 1'b1, SIDE_EARLY, 1'b1, 1'b0, 1'b0, 1'b0);
+    expect_equal("turned train: S", train.side, SIDE_EARLY);
+    expect_equal("turned train: K", train.count, 2);
+    train = train_of(1, 1'b0, SIDE_LATE, 5);
+    train = slip_train_step(train, 1'b1, SIDE_EARLY, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("a slip on the other side starts a train", train.count, 1);
+    train = train_of(2, 1'b1, SIDE_LATE, 1024);
+    train = slip_train_step(train, 1'b1, SIDE_LATE, 1'b0, 1'b0, 1'b0, 1'b0);
+    expect_equal("a slip after the train starts another: K", train.count, 1);
+    expect_equal("a slip after the train starts another: A", train.aided, 0);
+
+    // Clears read the state before the edge and give way to an updating slip
+    train = slip_train_step(train_of(2, 1'b0, SIDE_LATE, 9), 1'b0, SIDE_LATE, 1'b0, 1'b1, 1'b0,
+                            1'b0);
+    expect_equal("gain change ends an unaided train", train.count, 0);
+    expect_equal("the age runs on", train.age, 10);
+    train = slip_train_step(train_of(2, 1'b1, SIDE_LATE, 9), 1'b0, SIDE_LATE, 1'b0, 1'b1, 1'b0,
+                            1'b0);
+    expect_equal("gain change keeps an aided train: K", train.count, 2);
+    expect_equal("gain change keeps an aided train: A", train.aided, 0);
+    train = slip_train_step(train_of(2, 1'b1, SIDE_LATE, 9), 1'b0, SIDE_LATE, 1'b0, 1'b0, 1'b1,
+                            1'b0);
+    expect_equal("lock rise: K", train.count, 2);
+    expect_equal("lock rise: A", train.aided, 0);
+    train = slip_train_step(train_of(1, 1'b0, SIDE_LATE, 9), 1'b0, SIDE_LATE, 1'b0, 1'b0, 1'b0,
+                            1'b1);
+    expect_equal("ramp ends an unaided train", train.count, 0);
+    train = slip_train_step(train_of(2, 1'b1, SIDE_LATE, 9), 1'b0, SIDE_LATE, 1'b0, 1'b0, 1'b0,
+                            1'b1);
+    expect_equal("ramp keeps an aided train: K", train.count, 2);
+    expect_equal("ramp keeps an aided train: A", train.aided, 1);
+    train = slip_train_step(train_of(2, 1'b1, SIDE_LATE, 9), 1'b0, SIDE_LATE, 1'b0, 1'b1, 1'b0,
+                            1'b1);
+    expect_equal("gain change and ramp on an aided train: K", train.count, 2);
+    expect_equal("gain change and ramp on an aided train: A", train.aided, 0);
+    train = slip_train_step(train_of(1, 1'b0, SIDE_LATE, 9), 1'b1, SIDE_LATE, 1'b0, 1'b1, 1'b0,
+                            1'b1);
+    expect_equal("a slip wins over the clears", train.count, 2);
+
+    // Escape hold
+    expect_equal("two slips hold the escape", train_holds_escape(train_of(2, 1'b0, SIDE_LATE, 9)),
+                 1);
+    expect_equal("an aided train holds the escape",
+                 train_holds_escape(train_of(1, 1'b1, SIDE_LATE, 9)), 1);
+    expect_equal("one unaided slip does not hold the escape",
+                 train_holds_escape(train_of(1, 1'b0, SIDE_LATE, 9)), 0);
+    expect_equal("an old train does not hold the escape",
+                 train_holds_escape(train_of(2, 1'b1, SIDE_LATE, 1024)), 0);
   endtask
 
   task automatic test_agc_hand();
@@ -2234,6 +2458,14 @@ module stg_ref_selftest;
       top_check("LR 16 slip train", scenario.check_slip_train());
     end
     begin
+      stg_ref_scenario #(16, VARIANT_SR) scenario = new();
+      top_check("SR 16 escape held by a slip train", scenario.check_escape_train());
+    end
+    begin
+      stg_ref_scenario #(16, VARIANT_LR) scenario = new();
+      top_check("LR 16 escape held by a slip train", scenario.check_escape_train());
+    end
+    begin
       stg_ref_scenario #(32, VARIANT_SR) scenario = new();
       top_check("SR 32 level hold", scenario.check_level_hold());
     end
@@ -2270,6 +2502,7 @@ module stg_ref_selftest;
       "top_timing": test_top_timing();
       "top_service": test_top_service();
       "obs_hand": test_obs_hand();
+      "train_hand": test_train_hand();
       default: failures.push_back($sformatf("unknown test %s", name));
     endcase
     if (failures.size() == earlier_failures && checks == 0) failures.push_back("no check ran");
@@ -2304,7 +2537,8 @@ module stg_ref_selftest;
           "top_clean",
           "top_timing",
           "top_service",
-          "obs_hand"
+          "obs_hand",
+          "train_hand"
       };
     end
     foreach (names[i]) run(names[i]);
