@@ -24,7 +24,7 @@ module stg_adapt_window
   // stream[0] is the sign of x_t[-(NT - 1)] of block b
   logic [LANES-1:0] block_sign;
   logic [HISTORY-1:0] history;
-  // Lanes between the span and the history are never read
+  // Bits of the stream outside the span are never read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HISTORY+LANES-1:0] stream;
   /* verilator lint_on UNUSEDSIGNAL */
