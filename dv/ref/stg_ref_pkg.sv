@@ -21,6 +21,13 @@ package stg_ref_pkg;
   localparam int Y_LOW = -(1 << (Y_W - 1));
   localparam int Y_HIGH = (1 << (Y_W - 1)) - 1;
   localparam int PD_FIRST = 2;  // lanes 0 and 1 only start the detector sums
+  localparam int REF_OBS_LANES = 16;  // lanes of the adaptation correlation
+
+  // First observation lane, taken from the specification rather than the design's package so
+  // that a wrong offset in the design shows as a mismatch
+  function automatic int ref_obs_first(int lanes);
+    return lanes / 2 - 8;
+  endfunction
 
   // ARITHMETIC
 
@@ -626,6 +633,76 @@ package stg_ref_pkg;
     return SIDE_NONE;
   endfunction
 
+  // SLIP TRAIN
+
+  localparam int REF_SLIP_TRAIN = 1024;  // cycles within which a slip continues a train
+
+  // K, A, S and G of the clock recovery. An updating slip is an unmasked slip of a block whose
+  // set is not in manual mode. The DSP reset leaves no train (count 0, age saturated).
+  typedef struct packed {
+    logic [1:0] count;  // K, slips in the train, 2 for two or more
+    logic aided;  // A, a slip of the train has stepped f
+    side_e side;  // S, side of the last slip of the train
+    logic [10:0] age;  // G, cycles since that slip, saturating at REF_SLIP_TRAIN
+  } slip_train_t;
+
+  function automatic slip_train_t slip_train_reset();
+    slip_train_t train;
+    train.count = '0;
+    train.aided = 1'b0;
+    train.side  = SIDE_EARLY;
+    train.age   = 11'(REF_SLIP_TRAIN);
+    return train;
+  endfunction
+
+  function automatic bit train_live(slip_train_t train);
+    return train.count != 0 && int'(train.age) < REF_SLIP_TRAIN;
+  endfunction
+
+  function automatic bit train_continues(slip_train_t train, side_e side);
+    return train_live(train) && (train.aided || train.side == side);
+  endfunction
+
+  // In service a slip steps f only with lock 0 on a train that it continues, from the train's
+  // third slip on or once the train has stepped f. An isolated false slip of a level step and a
+  // pair of them never move f.
+  function automatic bit service_holds_aid(slip_train_t train, side_e side, bit service,
+                                           bit locked);
+    if (!service) return 1'b0;
+    return locked || !train_continues(train, side) || !(train.aided || train.count == 2'd2);
+  endfunction
+
+  // A live train that has stepped f or holds two slips keeps a window in service from a ramp
+  function automatic bit train_holds_escape(slip_train_t train);
+    return train_live(train) && (train.aided || train.count == 2'd2);
+  endfunction
+
+  // One edge of the train state, with the updating slip of the cycle (if any) and whether it
+  // stepped f. The clears of a gain change (the edge the level hold loads on), a rise of lock
+  // and the start of a ramp read the state before the edge and give way to an updating slip.
+  function automatic slip_train_t slip_train_step(slip_train_t train, bit updating, side_e side,
+                                                  bit stepped, bit gain_change, bit lock_rise,
+                                                  bit ramp_start);
+    slip_train_t next;
+    next = train;
+    if (updating) begin
+      next.side = side;
+      next.age  = 11'd1;
+      if (train_continues(train, side)) begin
+        next.count = 2'd2;
+        next.aided = train.aided || stepped;
+      end else begin
+        next.count = 2'd1;
+        next.aided = stepped;
+      end
+      return next;
+    end
+    if (int'(train.age) < REF_SLIP_TRAIN) next.age = train.age + 1;
+    if ((gain_change || ramp_start) && !train.aided) next.count = '0;
+    if ((gain_change && train.aided) || lock_rise) next.aided = 1'b0;
+    return next;
+  endfunction
+
   localparam int unsigned FREQ_ACC_W = FREQ_W + FREQ_ACC_FRAC;
   localparam int unsigned INTEGRAL_ONE = FREQ_ACC_FRAC + LOOP_GAIN_ONE;  // i = pd_in << (31 - ki)
 
@@ -747,11 +824,11 @@ package stg_ref_pkg;
     return next;
   endfunction
 
-  // One loop filter update; ramp is r, late and early the unmasked slips of the block, service
-  // cdr_service on the cycle it was at the loop filter input
+  // One loop filter update; ramp is r, late and early the unmasked slips of the block, aid_held
+  // the service gate of the aid on the cycle it was at the loop filter input
   function automatic loop_state_t loop_step(input loop_state_t state, input int pd_in,
                                             input longint ramp, input bit late, input bit early,
-                                            input set_t set, input bit service);
+                                            input set_t set, input bit aid_held);
     loop_state_t next;
     longint theta;
     longint integrator;
@@ -779,7 +856,7 @@ package stg_ref_pkg;
     proportional = clamp(loop_shift(pd_in, int'(set.gear.kp)) + ramp, -limit, limit);
     integral = longint'(pd_in) <<< (INTEGRAL_ONE - int'(set.gear.ki));
     aid = 0;
-    if (set.gear.faid_en && !service) begin
+    if (set.gear.faid_en && !aid_held) begin
       if (late) aid = -(longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC));
       else if (early) aid = longint'(set.gear.faid_step) <<< (FAID_SHIFT + FREQ_ACC_FRAC);
     end
@@ -901,9 +978,11 @@ package stg_ref_pkg;
     return (hold != 0) ? hold - 1 : hold;
   endfunction
 
-  // In service a window judged in lock or inside the level hold starts no ramp
-  function automatic bit escape_held(bit service, bit locked, logic [LEVEL_HOLD_W-1:0] hold);
-    return service && (locked || hold != 0);
+  // In service a window judged in lock, inside the level hold or on a holding slip train starts
+  // no ramp
+  function automatic bit escape_held(bit service, bit locked, logic [LEVEL_HOLD_W-1:0] hold,
+                                     bit train_hold);
+    return service && (locked || hold != 0 || train_hold);
   endfunction
 
   typedef struct packed {
@@ -1175,6 +1254,8 @@ package stg_ref_pkg;
     loop_state_t loop;
     lock_state_t lock;
     run_state_t run;
+    slip_train_t train;
+    longint slips_aided;  // slips that stepped f
     ramp_state_t ramp;
     bit judge_due;  // a window ended on the edge before
     lock_window_t judge_window;
@@ -1190,7 +1271,7 @@ package stg_ref_pkg;
     int front_closed;
     bit front_late;  // slips after masking
     bit front_early;
-    bit front_service;
+    bit front_aid_held;
     longint front_ramp;
     set_t front_set;
     bit front_tag;
@@ -1291,6 +1372,8 @@ package stg_ref_pkg;
       loop = '0;
       lock = '0;
       run = '0;
+      train = slip_train_reset();
+      slips_aided = 0;
       ramp = '0;
       judge_due = 1'b0;
       level_hold = '0;
@@ -1302,7 +1385,7 @@ package stg_ref_pkg;
       front_closed = 0;
       front_late = 1'b0;
       front_early = 1'b0;
-      front_service = 1'b0;
+      front_aid_held = 1'b0;
       front_ramp = 0;
       front_set = sets[0];
       front_tag = 1'b0;
@@ -1599,6 +1682,10 @@ package stg_ref_pkg;
       bit was_locked;
       bit start_ramp;
       bit start_tag;
+      bit gain_change;
+      bit updating;
+      bit stepped;
+      side_e side;
       int pd_in;
       int closed;
       int freq;
@@ -1608,7 +1695,7 @@ package stg_ref_pkg;
       freq = int'(loop.freq);
       exp_pi_code = loop.theta[THETA_W-1:PHASE_FRAC];
       loop = loop_step(loop, (front_ramp != 0) ? 0 : front_pd_in, front_ramp, front_late,
-                       front_early, front_set, front_service);
+                       front_early, front_set, front_aid_held);
 
       // Judging cycle, with f after the edge before
       was_locked = lock.lock;
@@ -1624,7 +1711,8 @@ package stg_ref_pkg;
         judged.push_back(report);
         if (judged.size() > JUDGED_HISTORY) void'(judged.pop_front());
         if (!ramp.on && escape_wanted(judge_window, judge_set)) begin
-          if (escape_held(cdr_service, was_locked, level_hold)) ramps_held++;
+          if (escape_held(cdr_service, was_locked, level_hold, train_holds_escape(train)))
+            ramps_held++;
           else start_ramp = 1'b1;
         end
         start_tag = judge_window.tag;
@@ -1650,8 +1738,8 @@ package stg_ref_pkg;
       block.pd_in = block.pd_sums[cdr_scale];
 
       // Level hold, on the edge after a change of vga_code or a fall of lock
-      level_hold = level_hold_step(level_hold, vga_cycle != vga_last || lock_fell,
-                                   int'(set.ctrl.agc_window));
+      gain_change = vga_cycle != vga_last;
+      level_hold = level_hold_step(level_hold, gain_change || lock_fell, int'(set.ctrl.agc_window));
       vga_last = vga_cycle;
       lock_fell = was_locked && !lock.lock;
 
@@ -1676,6 +1764,15 @@ package stg_ref_pkg;
         slip_count++;
         last_slip_index = number;
       end
+
+      // Slip train, from the state before this edge
+      side = late ? SIDE_LATE : SIDE_EARLY;
+      updating = (late || early) && !set.ctrl.cdr_manual;
+      front_aid_held = service_holds_aid(train, side, cdr_service, was_locked);
+      stepped = updating && set.gear.faid_en && !front_aid_held;
+      if (stepped) slips_aided++;
+      train = slip_train_step(train, updating, side, stepped, gain_change, lock.lock && !was_locked,
+                              start_ramp);
       if (start_ramp) begin
         ramp_next.on = 1'b1;
         ramp_next.tag = start_tag;
@@ -1689,7 +1786,6 @@ package stg_ref_pkg;
       front_closed = closed;
       front_late = late;
       front_early = early;
-      front_service = cdr_service;
       front_ramp = ramp_value;
       front_set = set;
       front_tag = block.tag;
