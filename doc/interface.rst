@@ -1689,10 +1689,13 @@ Convergence
 ~~~~~~~~~~~
 
 We judge convergence on the learning curve of the top-level tests, the mean ``|e_k|`` over
-lanes 0 to 15 of the valid slicer blocks in windows of 256 cycles. Cycles count from the
-flip of the commit that starts adaptation, and the first window starts when that commit
-ends. The curve holds 96 windows (24,576 cycles), and its steady level is the mean over
-the windows that start 16,384 cycles or more after the first.
+every lane of the valid slicer blocks in windows of 256 cycles. At ±200 ppm the 16 lanes at
+either edge of a 160-lane block sample on average 0.0144 UI off the loop's lock point, in
+opposite directions at the two edges, so a curve over one edge swings with the jitter, while
+the whole block gives the error that the data carries. Cycles count from the flip of the
+commit that starts adaptation, and the first window starts when that commit ends. The curve
+holds 96 windows (24,576 cycles), and its steady level is the mean over the windows that
+start 16,384 cycles or more after the first.
 
 * The taps have converged at the first window from which every window is at most 1.1 times
   the steady level plus 0.25. This window must start within 16,384 cycles, the default

@@ -36,7 +36,7 @@ typedef struct {
   longint symbol_errors;
 } adapt_stats_t;
 
-curve_lanes_e curve_lanes = CURVE_FIRST;
+curve_lanes_e curve_lanes = CURVE_ALL;
 bit curve_lanes_read = 1'b0;
 
 function automatic string curve_name(curve_lanes_e measure);
@@ -48,12 +48,12 @@ function automatic string curve_name(curve_lanes_e measure);
   endcase
 endfunction
 
-// The measure that passes or fails a curve, lanes 0 to 15 unless +curve_lanes=obs or all
+// The measure that passes or fails a curve, every lane unless +curve_lanes=first or obs
 function automatic curve_lanes_e selected_curve();
   string name;
   if (curve_lanes_read) return curve_lanes;
   curve_lanes_read = 1'b1;
-  if (!$value$plusargs("curve_lanes=%s", name)) name = "first";
+  if (!$value$plusargs("curve_lanes=%s", name)) name = "all";
   case (name)
     "first": curve_lanes = CURVE_FIRST;
     "obs": curve_lanes = CURVE_OBS;
