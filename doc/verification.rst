@@ -175,6 +175,17 @@ Targets
        return to TRACK ``lr160_agc_steps_gap3000_entry10_seed1``,
        ``lr160_agc_steps_gap3000_entry50_seed*`` and ``lr160_agc_steps_gap3000_entry150_seed*``
      - 
+   * - change of the line's frequency in TRACK (+200 to -100 and to +100 ppm): lock falls,
+       REACQUIRE locks with the adapted taps frozen, and the link returns to TRACK without
+       BRINGUP_FAIL, after which the output equals the transmitted symbols at one delay
+     - REACQUIRE within 2,048 cycles of the step, TRACK within ``t_acq``, no wrong symbol in
+       4,000 cycles, ``f`` within ``lock_f_thr`` of the line
+     - ``lr160_freq_step_m100``, ``lr160_freq_step_p100``, ``sr160_freq_step_m100``,
+       ``sr160_freq_step_p100``, ``lr16_freq_step_m1000``, ``sr16_freq_step_m1000`` (these
+       fail on this design, whose REACQUIRE expires into FAIL); after a half-UI phase jump at
+       an unchanged frequency ``lr16_reacquire_jump_half_ui`` and
+       ``sr16_reacquire_jump_half_ui``
+     - 
 
 The level step tests bring the link up by the sequencer from the nominal preset at +200 ppm
 with 0.1 UI of sinusoidal jitter, with the configuration of the bring-up tests (AGC on with the
@@ -251,6 +262,42 @@ itself:
 
 Each level also reports the feedback tap (first, last and range) and the cycles at which the link
 first left TRACK and last re-entered it.
+
+The frequency step (``freq_step``) brings the link up on the raised-cosine lines of
+``agc_steps``, with their CTRL and ``lock_window`` 7 at both sizes, 0.6 codes rms of noise from
+the signal and no jitter. 600 cycles after BRINGUP_DONE, with the sink at one delay and no
+wrong symbol since BRINGUP_DONE, the line's frequency changes to ``+fstep_ppm`` from the next
+block on. The channel integrates its offset sample by sample, so the sampling time bends
+without a jump. The check is as follows.
+
+* LOL is raised and the design's sequencer enters REACQUIRE within 2,048 cycles of the step.
+* REACQUIRE returns to TRACK within ``t_acq``, BRINGUP_DONE follows, and the link never
+  enters FAIL.
+* The design's working taps do not change in REACQUIRE from its fourth cycle on. Updates of
+  blocks that left the slicer in TRACK can land up to ``LAT_ADAPT`` edges into REACQUIRE.
+  Bank 0 still reads as written at the end.
+* A fresh sink takes the transmitted symbols from the return on and compares from the
+  BRINGUP_DONE that follows, seen on ``irq``, because TRACK is reached when its commit is
+  done. The bring-up tests start their sink at the same point. Lock can rise while the mean
+  closed count is still up to ``lock_eye_thr``, so the blocks between lock and that commit
+  are not compared. The sink must align within 16 cycles of BRINGUP_DONE and then compare
+  every block of a 4,000-cycle tail at one delay with no wrong symbol, while the link stays
+  in TRACK.
+* SNAP_FREQ at the end lies within ``lock_f_thr`` of the line's new frequency. The same bound
+  is checked before the step.
+
+The model is judged up to the step. After it, a disagreement is reported and not failed,
+because the model keeps the rule that a REACQUIRE entered from TRACK never steps ``f``, which
+this case is meant to replace. The test reports the state path, the cycles from the step to
+LOL, REACQUIRE, lock and BRINGUP_DONE, the model's slips and the net move of the output in
+symbols.
+
+At 16 lanes a block holds a tenth of the symbols, so 300 ppm moves the phase by 0.61 codes a
+cycle, and the tracking gear follows it without losing lock (+200 to -100 ppm in both
+variants gives no LOL and no slip). The 16-lane lines therefore run at ten times the offsets,
++2,000 to -1,000 ppm, which gives the loop the ``f`` of the 160-lane case. ``+fstep_jump_ui``
+adds a phase jump at the step. With it and an unchanged frequency lock falls and returns, so
+the jump lines pass on this design and observe the hold of adapted taps in REACQUIRE.
 
 Invariants
 ----------
@@ -892,8 +939,6 @@ These cases of the plan have no test, or no test that hits their cover point.
      - unreachable at the specified clocks, listed in ``dv/coverage_gaps.list``
    * - loss of signal during an escape ramp (design review DR-16)
      - no test
-   * - the hold of adapted taps in REACQUIRE (design review DR-13)
-     - not observed, because the in-service abort tests freeze the adaptation engine
    * - the MLSE latency on noisy blocks
      - simulation only (``a_decision_latency``), because the blocks of ``mlse_data`` are
        noiseless

@@ -221,8 +221,10 @@ module stg_top_tb;
   // Model comparison
   bit model_on = 1'b0;
   bit model_live = 1'b0;
+  bit model_advisory = 1'b0;  // mismatches are reported, not failed
   longint model_checked = 0;
   longint model_mismatches = 0;
+  longint model_first_mismatch = -1;
   loop_update_t loop_updates[$];
   longint starts_written = 0;  // CMD START writes made for the model
   longint starts_taken = 0;  // START pulses of the design passed to the model
@@ -415,7 +417,11 @@ module stg_top_tb;
       end else begin
         report = "";
       end
-      if (report != "" && model_mismatches == 1) fail({"reference model: ", report});
+      if (report != "" && model_mismatches == 1) begin
+        model_first_mismatch = cycle;
+        if (model_advisory) $display("reference model note, not judged: %s", report);
+        else fail({"reference model: ", report});
+      end
     end
 
     if (trace_agc && model_on && model_live) trace_agc_cycle();
@@ -601,6 +607,7 @@ module stg_top_tb;
   `include "stg_top_tests_channels.svh"
   `include "stg_top_tests_track_noise.svh"
   `include "stg_top_tests_agc_step.svh"
+  `include "stg_top_tests_freq_step.svh"
 
   // RUN
 
@@ -619,6 +626,7 @@ module stg_top_tb;
     if (!found) run_inservice_test(test_name, found);
     if (!found) run_track_noise_test(test_name, found);
     if (!found) run_agc_step_test(test_name, found);
+    if (!found) run_freq_step_test(test_name, found);
     if (!found) run_test(test_name);
     finish_test();
   end
