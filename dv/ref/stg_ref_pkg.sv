@@ -235,9 +235,10 @@ package stg_ref_pkg;
     restart = 1'b0;
     next.track = mode.track;
 
-    // TRACK starts with the wide band
+    // The first TRACK cycle is judged with the converging that the AGC state left, and clears it
+    // for the cycles after unless it steps
     converging = state.converging && !(mode.track && !state.track);
-    band = (mode.track && !converging) ? 2 * int'(gate.ctrl.agc_deadband) :
+    band = (mode.track && !state.converging) ? 2 * int'(gate.ctrl.agc_deadband) :
         int'(gate.ctrl.agc_deadband);
 
     // Gated window
@@ -260,7 +261,7 @@ package stg_ref_pkg;
         next.gated_mean = 8'(mean);
 
         // A move started in TRACK runs on to the lowest gain that reads above the target
-        following = converging && mode.track && state.track;
+        following = state.converging && mode.track && state.track;
         if (following) begin
           if (mean <= int'(gate.ctrl.agc_target)) step = 1;
           else if (!state.rising ||
@@ -287,7 +288,7 @@ package stg_ref_pkg;
       mean = total >>> (int'(ctrl.agc_window) + AGC_MEAN_SHIFT);
       if (mean > AGC_MEAN_MAX) mean = AGC_MEAN_MAX;
       next.mean = 8'(mean);
-      band = (mode.track && !converging) ? 2 * int'(ctrl.agc_deadband) :
+      band = (mode.track && !state.converging) ? 2 * int'(ctrl.agc_deadband) :
           int'(ctrl.agc_deadband);
       idle_step = 1'b0;
       if (ctrl.agc_en && mode.run && !gated_end && mean >= int'(ctrl.sd_deassert)) begin

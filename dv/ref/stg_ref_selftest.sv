@@ -1810,7 +1810,7 @@ module stg_ref_selftest;
       follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 29), 12);
     expect_equal("following after a rise, mean 29 steps down", follow.vga_code, 29);
 
-    // A window ending on the first TRACK cycle is judged with the wide band, not followed
+    // A window ending on the first TRACK cycle is judged with the narrow band, not followed
     follow = state;
     follow.track = 1'b0;
     follow.converging = 1'b1;
@@ -1820,6 +1820,15 @@ module stg_ref_selftest;
     follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 25), 12);
     expect_equal("first TRACK cycle, mean 25 holds", follow.vga_code, 30);
     expect_equal("first TRACK cycle ends converging", follow.converging, 0);
+    follow = state;
+    follow.track = 1'b0;
+    follow.converging = 1'b1;
+    follow.skip = '0;
+    follow.gated_count = 16'd3;
+    follow.gated_total = 32'(3 * 16 * 27);
+    follow = agc_cycle(follow, cycle_measure, ctrl, track_mode, gate_block(ctrl, 0, 27), 12);
+    expect_equal("first TRACK cycle, mean 27 steps down", follow.vga_code, 29);
+    expect_equal("and keeps converging", follow.converging, 1);
 
     // A decision beyond the top code is not a step
     follow = state;
