@@ -791,8 +791,8 @@ recovery, Detector, Eye runs and cycle slips, False-lock escape; Bring-up sequen
    ``cdr_scale``, which is 1 in every trained state.", "none (no test returns the line at
    another frequency)"
    "LS-7", "medium", "With the aid blocked in a REACQUIRE entered from TRACK, a change of the
-   line's frequency without a loss of signal is not followed.", "Stated in the specification.
-   REACQUIRE expires into FAIL and software starts a new bring-up.", "none"
+   line's frequency without a loss of signal is not followed.", "Superseded by the slip-train
+   rule (AS-1 below).", "``*_freq_step_*``"
    "LS-8", "medium", "The SR second sum in every state makes a cursor-only FFE trained in loop
    mode slip: the DFE tap rises to 80, the levels drift and the zero moves with them.", "SR
    uses the second sum only while ``cdr_scale`` is 1, so training keeps the first sum.",
@@ -826,3 +826,125 @@ within 2,560 to 12,032 cycles. Its review sent it back, and it was not built.
    "QS-3", "medium", "The LR error-rate comparison cannot see a change of the sampling phase,
    because the floating-point model reads the same samples.", "None (the proposal was not
    built).", "none"
+
+Review of the frequency aid in service
+--------------------------------------
+
+A change of the line's frequency in TRACK ended lock, and the REACQUIRE that followed never
+locked, because no slip stepped ``f`` in service. Four forms of the aid gate were reviewed in
+turn by engineers who had no part in them, each form taking the fixes of the review before
+it. The first gated the aid with lock and the level hold, the second with a same-side train
+of two slips, the third and fourth added the third-slip rule, the aided flag and its clears.
+The fourth is built (specification, Eye runs and cycle slips, False-lock escape).
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "AS-1", "high", "With the aid blocked while the level hold runs, the hold (up to 4,096
+   cycles at ``agc_window`` 8) runs in series with the pull-in, and REACQUIRE overruns
+   ``t_acq``.", "The aid in service acts on slip trains, not on the hold, so the pull-in starts
+   as soon as the acquisition gear has flipped.", "``cdr_*160_service_freq_step``,
+   ``*_freq_step_*``"
+   "AS-2", "high", "Between the end of the hold and the return of lock, a level step's isolated
+   false slip steps ``f`` (the LS-3 case again).", "A slip in service steps ``f`` only with lock
+   0 and from the third slip of a same-side train, or on a train that has already stepped
+   ``f``.", "``cdr_*32_service_train``, ``*_agc_steps_*``"
+   "AS-3", "high", "False slips of one level event need not be single or of random side, and
+   two same-side false slips within 1,024 cycles would step ``f``.", "The third-slip rule, and
+   a change of ``vga_code`` clears a train that has not stepped ``f``.", "``cdr_*32_service_train``"
+   "AS-4", "high", "Clearing every train on a gain change or a ramp start stalls a real pull-in,
+   because the AGC steps and ramps start during it, and an overshoot then costs two unaided
+   slips.", "A train that has stepped ``f`` (A = 1) continues on either side and survives
+   ramp starts, and a gain change clears only its flag.", "``cdr_*160_service_freq_step``"
+   "AS-5", "medium", "An aided train can outlive the rise of lock and carry A = 1 into a later
+   level event, and aided false slips can chain.", "A is cleared on the rise of lock and on a
+   change of ``vga_code``.", "``cdr_*32_service_train``"
+   "AS-6", "medium", "Escape ramps that start during an aided tail at ``lock_window`` 7 mask the
+   slips they cause, so the train dies.", "In service no ramp starts while a live train has A =
+   1 or K = 2.", "clock-recovery checker, ``cdr_*32_service_train``"
+   "AS-7", "medium", "A false slip within 1,024 cycles of the last slip of an aided pull-in gets
+   one aid step, and recovery then costs about 2,900 cycles.", "None (known issue).", "none"
+   "AS-8", "medium", "The AGC in REACQUIRE can step the gain on the mean over the UI while the
+   phase rotates, 1.1 to 1.7 dB by reasoning, and a gain step clears an unaided train and delays
+   the first aid.", "None. The frequency-step tests pass with the AGC on (known issue).", "``*_freq_step_*``"
+   "AS-9", "medium", "A change of 500 ppm (+200 to -300 ppm) crosses the eye in under two
+   blocks, and the classifier was argued only to 300 ppm.", "None, not tested (known
+   issue).", "none"
+   "AS-10", "low", "The rule was not stated to the cycle (age limit, the state a comparison
+   reads, which lock, a clear and a slip on one edge).", "Stated in the specification: the
+   slips may be at most 1,023 cycles apart, comparisons read the state before the slip's update,
+   lock is the register, and an updating slip wins over a clear.", "clock-recovery checker"
+
+Review of the observation lanes
+-------------------------------
+
+At ±200 ppm the lanes at the edges of a 160-lane block sample up to about 0.0144 UI off the
+loop's lock point in the middle of the block. The revision moved the AGC measure, the closed
+count, the adaptation and the SNR meter to 16 lanes in the middle of the block. One reviewer
+worked it, and the full form was built and measured. Moving the AGC measure and the closed
+count changed the gain the AGC state reaches, and ``cdr_lr160_agc_bringup_24db_m200``, which
+passes on the earlier tree, no longer locked with two of five seeds. Only the adaptation's
+correlation was therefore moved (specification, Block stream, Observation lanes).
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "OL-1", "high", "The learning curves that missed failed on the measure. Lanes 0 to 15 swing
+   with the jitter (window standard deviation 0.32 against 0.07 for lanes 72 to 87 on the SR
+   9 dB channel at -200 ppm), and moving the curve's own lanes to the middle would pass them
+   whether or not the engine improved.", "The curve is judged over every lane of the block, which
+   no lane choice of the engine favours. Lanes 0 to 15 and the observation lanes are still
+   printed.", "``*160_seq_channel_*``, ``*160_adapt_loop_*``"
+   "OL-2", "medium", "The block edges still sample off the lock point, and the monitors and the
+   engine would describe different phases.", "Stated in the specification. The AGC measure,
+   the closed count, the SNR meter and the histogram keep lanes at the start of the block.", "none"
+   "OL-3", "medium", "Checkers, the reference model and the unit benches read lanes 0 to 15,
+   and the offset cannot be a plain package constant.", "A package function of ``LANES``, which
+   the reference model computes for itself, and benches of the adaptation at 16 and 160
+   lanes.", "``adapt_*160*``, ``adapt_lr16*``"
+   "OL-4", "low", "The adaptation window's size assumed a regressor from lane 0.", "The window
+   is sized from the first observation lane.", "``adapt_*``"
+   "OL-5", "low", "At 32 and 160 lanes the observation lanes always come from the same 16
+   slices, so they sit at the lock point only without slice timing skew.", "Stated in the
+   specification.", "none"
+
+Review of the level catch-up
+----------------------------
+
+In LR at 160 lanes, repeated steps of +2, -2, +2 and -2 dB 3,000 cycles apart slipped the
+output after the second +2 dB step in 3 of 32 runs. The traces showed the cause: the follow of
+the step before ends with the signal about 0.5 dB off the levels, which the level hold keeps
+from adapting, so the +2 dB step puts the signal at 1.33 times the references. The +3 to +1
+transition then lands on the outer threshold, 7.7 percent of the decisions are wrong, and the
+second detector sum, which cancels the scale only for right decisions, is biased by about
+-1,750 a block with no zero from 0.3 to 0.7 UI. Masking the clipped ADC lanes removed about 40
+percent of the bias and no zero returned. A coast of the loop while the eye is closed passed
+the 32 runs but lost lock in ``lr160_agc_step_up`` under 0.1 UI of jitter. The levels now
+catch up inside the hold (specification, False-lock escape). One reviewer worked it.
+
+.. csv-table::
+   :header: "id", "severity", "failing case", "fix", "covered by"
+   :widths: 7 8 35 30 20
+
+   "LC-1", "high", "The catch-up runs only from the end of the follow until the hold ends, at
+   most about 950 cycles. A follow that ends 400 cycles or less before a +2 dB step leaves the
+   step at a scale of 1.31 or more by the reviewer's model, beyond the detector's range.", "None
+   (known issue). A catch-up count of its own from the end of the follow was proposed and not
+   built.", "``lr160_agc_steps_*``"
+   "LC-2", "medium", "A follow that ends in REACQUIRE, where ``adapt_run`` is 0, gets no
+   catch-up, and lock fell in about 40 percent of the steps of the 3,000-cycle runs.", "None
+   (known issue).", "none"
+   "LC-3", "medium", "Starting from matched levels, the -2 dB steps of the repeated-step runs
+   have more blocks above 20 wrong symbols (613 against 355 over 32 runs, worst 31 against
+   29).", "None. No check that passes is broken, and the single -2 dB step is a listed
+   failure.", "``lr160_agc_steps_*`` (reported)"
+   "LC-4", "low", "With the step cut to ``mu_level - 2`` floored at 0, a ``mu_level`` of 2
+   adapts at the largest step.", "The catch-up step is never larger than ``mu_level`` 2 allows
+   (``mu_level`` 3 gives 2, below 3 it is unchanged).", "reference model"
+   "LC-5", "low", "With ``agc_ungated`` set, or ``agc_en`` cleared during a follow,
+   ``converging`` stays 1 and the catch-up never acts.", "None (the earlier behaviour).", "none"
+   "LC-6", "medium", "The reference model was changed with the RTL, and nothing showed a
+   catch-up write.", "A cover point of a level write inside the catch-up, and a checker
+   assertion that no tap or feedback tap is written in it.", "``c_adapt_level_catchup``"
