@@ -770,8 +770,9 @@ is 1. Gated windows keep filling while ``agc_run`` is 0.
 The AGC holds two state bits, ``converging`` and ``rising``. ``converging`` resets to 1
 and is set by every step. It is cleared by a gated window that ends with exactly ``2^G``
 blocks, with ``agc_en`` and ``agc_run`` at 1, and does not step, and on the first cycle of
-``agc_track`` at 1 unless that cycle steps. TRACK therefore starts with the wide band
-whatever the AGC state left. ``rising`` resets to 0, is set by every step up and is
+``agc_track`` at 1 unless that cycle steps. Like every clear it takes effect on the next
+edge, so a window that ends on that first cycle is judged with the ``converging`` the AGC
+state left, and TRACK has the wide band from its second cycle whatever the AGC state left. ``rising`` resets to 0, is set by every step up and is
 cleared by every step down. The band is ``B = 2 * agc_deadband`` while ``agc_track`` is 1
 and ``converging`` is 0, and ``B = agc_deadband`` otherwise, each with the
 ``agc_deadband`` of the window that is judged. The AGC follows while ``converging`` is 1
