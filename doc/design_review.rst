@@ -937,9 +937,11 @@ catch up inside the hold (specification, False-lock escape). One reviewer worked
    catch-up, and lock fell in about 40 percent of the steps of the 3,000-cycle runs.", "None
    (known issue).", "none"
    "LC-3", "medium", "Starting from matched levels, the -2 dB steps of the repeated-step runs
-   have more blocks above 20 wrong symbols (613 against 355 over 32 runs, worst 31 against
-   29).", "None. No check that passes is broken, and the single -2 dB step is a listed
-   failure.", "``lr160_agc_steps_*`` (reported)"
+   have more blocks above 20 wrong symbols. On the built tree the 32 LR 160-lane runs give
+   3,407 against 355 (worst 98 against 29), 2,616 of them in the two runs of seed 9, where the
+   last step comes 68 cycles after a return to TRACK and lock is down for 2,048 and 3,072
+   cycles.", "None (known issue). No check that passes is broken, and the single -2 dB step is
+   a listed failure.", "``lr160_agc_steps_*`` (reported)"
    "LC-4", "low", "With the step cut to ``mu_level - 2`` floored at 0, a ``mu_level`` of 2
    adapts at the largest step.", "The catch-up step is never larger than ``mu_level`` 2 allows
    (``mu_level`` 3 gives 2, below 3 it is unchanged).", "reference model"

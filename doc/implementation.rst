@@ -17,7 +17,7 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
 
 * LR timing at 160 lanes needs about 13.4 GB. ``make synth`` runs each step under a 16 GB
   address space limit, and ``SYNTH_STEPS=sta`` repeats the timing alone on the last
-  netlist. On this tree LR took 24 minutes of synthesis and 13.4 GB for timing, and SR 16
+  netlist. On this tree LR took 25 minutes of synthesis and 13.4 GB for timing, and SR 17
   minutes and 4.0 GB.
 * The FFE taps and window select, the trim's zeroing valid and the decode's output valid,
   order fields and (LR) source and precoding enables have one register copy per 16 lanes,
@@ -27,9 +27,11 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
   by its own select copy, so a window sample drives at most 16 lanes instead of up to 24.
   The copies took the 160-lane LR run at SS from 70,121 slew violations (up to 761 ps
   against 320 ps) and 420 capacitance violations to 39,900 and none at SS. 39,160 of the pins are
-  FFE lane inputs and the rest the window select outputs that drive them. The capacitance
-  violation is at FF, where one slicer reference register drives 102.31 against its limit of
-  92.16. SR has no violation at either corner.
+  FFE lane inputs and the rest the window select outputs that drive them. SR has no violation
+  at either corner.
+* The MLSE's branch references have one register copy per four chunks, kept apart like the
+  slicer's copies. With a single copy, Yosys merged it with the slicer's equal reference
+  register, which then drove 102.31 against its FF capacitance limit of 92.16.
 * The remaining SS slew violations are all on window samples. The mapper does not see the
   lane loads behind the kept lane module and maps the last step to AO21x1 cells, which
   reach 555 ps on 16 lanes and 339 ps on 8. The tap copies are DFFHQx4 registers and drive
@@ -47,20 +49,20 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
 .. csv-table:: Cells and area per unit at 160 lanes (``make synth``, instances times cells, area of one instance in µm²)
    :header: "unit", "SR", "LR"
 
-   "top level (units not kept as modules)", "257,337, 33,590.7", "365,965, 66,026.7"
-   "trim lane group", "10 x 15,717, 1,763.8", "10 x 14,955, 1,679.9"
+   "top level (units not kept as modules)", "256,153, 33,460.9", "365,885, 66,068.2"
+   "trim lane group", "10 x 16,063, 1,803.4", "10 x 15,681, 1,767.0"
    "FFE lane", "160 x 4,552, 567.8", "160 x 13,875, 1,725.4"
-   "slicer lane", "160 x 1,526, 167.2", "160 x 1,529, 167.5"
+   "slicer lane", "160 x 1,526, 167.2", "160 x 1,549, 169.3"
    "slicer prefix", "28,184, 2,660.6", "28,184, 2,660.6"
    "loop filter", "2,842, 335.4", "2,751, 322.8"
-   "eye state, slip classifier and escape ramp", "1,789, 230.7", "1,789, 230.7"
+   "eye state, slip classifier, slip train and escape ramp", "1,876, 243.6", "1,876, 243.6"
    "PRBS checker", "4,656, 706.8", "4,656, 706.8"
    "histogram", "957, 398.2", "1,001, 400.8"
    "MLSE branch metrics", "", "12 x 28,084, 3,423.8"
    "MLSE product trees (two halves)", "", "12 x 35,198, 4,135.3 and 12 x 34,523, 4,047.5"
-   "MLSE forward and backward", "", "10 x 31,546, 4,063.2 and 10 x 31,045, 4,147.1"
+   "MLSE forward and backward", "", "10 x 31,294, 4,049.1 and 10 x 29,671, 4,002.3"
    "MLSE decision", "", "10 x 8,206, 966.6"
-   "total", "1,425,415, 173,163.6", "4,900,166, 621,054.1"
+   "total", "1,427,778, 173,443.0", "4,894,373, 620,682.2"
 
 The MLSE product trees take about 4,900
 cells per product. Their first stage holds two min-plus levels and the second the octet
