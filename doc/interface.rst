@@ -1324,7 +1324,8 @@ half an aid step (the residue the aid leaves to the loop) and every 21 cycles at
 160 lanes. Once a train has stepped ``f`` it is aided on either side, so an overshoot is
 corrected from its first slip, and a gain change or the rise of lock takes it back to the
 third-slip rule. A REACQUIRE entered from TRACK therefore follows a change of the line's
-frequency within the rated ±300 ppm once its acquisition gear has flipped. In the
+frequency of up to 300 ppm once its acquisition gear has flipped. A larger change within the
+rated ±300 ppm (+200 to -300 ppm) was not tested. In the
 clock-recovery testbench at 160 lanes with the reset lock settings, lock returns 4,096 to
 5,120 cycles after its fall (``cdr_*160_service_freq_step``). The rule also covers TRACK
 before its GEAR commit has flipped. A REACQUIRE entered from the AGC state has
