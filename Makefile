@@ -67,7 +67,8 @@ $(BUILD)/lint/%_slang_sva.ok: $(RTL_FILES)
 VIEW_FILES := $(wildcard syn/units/*.sv) dv/formal/stg_slicer_flat.sv dv/formal/stg_decode_flat.sv
 $(BUILD)/lint/views.ok: $(RTL_FILES) $(VIEW_FILES) syn/units.txt syn/pnr_units.txt
 	@mkdir -p $(@D)
-	@cat syn/units.txt syn/pnr_units.txt | grep -v '^#' | sort -u | while read -r top variant label params; do \
+	@{ grep -v '^#' syn/units.txt; grep -v '^#' syn/pnr_units.txt | awk '{$$4 = ""; $$0 = $$0; $$1 = $$1; print}'; } | sort -u | \
+	 while read -r top variant label params; do \
 	  view=$$(ls $(VIEW_FILES) | grep "/$$top.sv$$") || continue; \
 	  set -- $$params; overrides=""; \
 	  while [ $$# -ge 2 ]; do overrides="$$overrides -G $$1=$$2"; shift 2; done; \

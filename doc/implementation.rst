@@ -72,12 +72,14 @@ Of the 10,464 cells of the metric line, 3,072 are buffers on its output ports.
 Layout
 ------
 
-``make pnr`` lays out the units of ``syn/pnr_units.txt`` one at a time at 16 lanes, from
+``make pnr`` lays out the units of ``syn/pnr_units.txt`` at 16 lanes, from
 ``syn/config.mk`` and ``syn/constraint.sdc``, through detailed routing, fill and the final
 report of the flow. ``syn/pnr_table.sh`` tabulates the routed results and fails while any
-unit is missing. The flow gets ``PNR_THREADS`` threads (three by default). Two runs with
-disjoint ``UNITS`` patterns can share the build folder, because every unit has its own
-folders.
+unit is missing or misses a limit. The flow gets ``PNR_THREADS`` threads (three by default),
+and ``PNR_JOBS`` units (the cores divided by the threads) run at once. The list gives the
+peak memory of each unit, and a unit starts only while the sum over the running units stays
+within ``PNR_MEM_GB`` (nine tenths of the machine). Two runs with disjoint ``UNITS``
+patterns can share the build folder, because every unit has its own folders.
 
 * Each unit is elaborated flat by ``syn/synth_elab.tcl``, the script of ``make synth``. A
   unit with interface ports is laid out through its flat-port view in ``syn/units`` or
