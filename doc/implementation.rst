@@ -87,8 +87,9 @@ patterns can share the build folder, because every unit has its own folders.
 * The units are the modules that ``make synth`` keeps and the parts of its top level. The
   trim is split into one lane group (``stg_trim_lanes``) and its tables, statistics,
   tracking and AGC (``stg_trim_track``). The input register, the CTLE code and the status
-  and event logic are ``stg_core_glue``. The FFE's valid and tag pipeline and the MLSE's
-  block control, reference products and sample registers are in no unit.
+  and event logic are ``stg_core_glue``. The FFE's valid and tag pipeline is in no unit.
+  The MLSE's block control, reference products and sample registers are in
+  ``stg_mlse_front``.
 * The core is filled to 40 percent unless the port bits need more perimeter. The die is
   then square with 0.12 µm of edge per port bit. Most units take both configuration sets as
   ports (959 bits each), so their dies are set by the pins.

@@ -42,6 +42,7 @@ rtl/mlse/stg_mlse_backward.sv
 rtl/mlse/stg_mlse_branch.sv
 rtl/mlse/stg_mlse_decide.sv
 rtl/mlse/stg_mlse_forward.sv
+rtl/mlse/stg_mlse_front.sv
 rtl/mlse/stg_mlse_line.sv
 rtl/mlse/stg_mlse_matvec.sv
 rtl/mlse/stg_mlse_metrics.sv

@@ -128,19 +128,19 @@ module mlse_fv
     // Stage n of the block control holds the valid and tag of the block that entered n
     // cycles ago, and from stage 2 on its valid is that of the window around the block.
     always_comb begin
-      if (run_q >= 8'd1) i_valid_1 : assert (u_mlse.u_dut.valid[1] == valid_h[1]);
-      if (run_q >= 8'd2) i_previous_valid : assert (u_mlse.u_dut.previous_valid_1 == valid_h[2]);
+      if (run_q >= 8'd1) i_valid_1 : assert (u_mlse.u_dut.u_front.valid[1] == valid_h[1]);
+      if (run_q >= 8'd2) i_previous_valid : assert (u_mlse.u_dut.u_front.previous_valid_1 == valid_h[2]);
     end
 
     for (genvar n = 2; n <= LAT_MLSE; n++) begin : g_valid
       always_comb begin
-        if (run_q >= 8'(n + 1)) i_valid : assert (u_mlse.u_dut.valid[n] == &valid_h[n+1-:3]);
+        if (run_q >= 8'(n + 1)) i_valid : assert (u_mlse.u_dut.u_front.valid[n] == &valid_h[n+1-:3]);
       end
     end
 
     for (genvar n = 1; n <= LAT_MLSE; n++) begin : g_tag
       always_comb begin
-        if (run_q >= 8'(n)) i_tag : assert (u_mlse.u_dut.tag[n] == tag_h[n]);
+        if (run_q >= 8'(n)) i_tag : assert (u_mlse.u_dut.u_front.tag[n] == tag_h[n]);
       end
     end
   end

@@ -18,8 +18,6 @@ module stg_mlse
   localparam int unsigned WINDOW = LANES + 2 * SUB_BLOCK;
   localparam int unsigned OCTET_W = BM_W + 3;
   localparam int unsigned CORE_W = BM_W + 5;
-  localparam int unsigned PRODUCT_W = LEVEL_W + FB_W;
-  localparam logic signed [PRODUCT_W-1:0] ROUND = PRODUCT_W'(1) <<< (FB_FRAC - 1);
   localparam int unsigned DECIDE_STAGE = 9;  // forward and backward metrics complete
   localparam int unsigned REF_COPY_CHUNKS = 4;  // chunks served by one copy of the references
   localparam int unsigned REF_COPIES = (CHUNKS + REF_COPY_CHUNKS - 1) / REF_COPY_CHUNKS;
@@ -27,82 +25,40 @@ module stg_mlse
   typedef logic [SUB_BLOCK-1:0][STATES-1:0][STATES-1:0][BM_W-1:0] chunk_metric_t;
   typedef logic [STATES-1:0][STATES-1:0][OCTET_W-1:0] octet_t;
   typedef logic [SUB_BLOCK-1:0][STATES-1:0][CORE_W-1:0] core_vector_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  level_t [STATES-1:0] level;
-  fb_t feedback;
-  logic [7:0] relative_threshold;
-  product_t [STATES-1:0] echo;  // rounded h * L[s] before the shift
-  ref_t [STATES-1:0][STATES-1:0] refs;
+  logic out_valid;
+  logic out_tag;
+  logic [7:0] threshold;  // block in the decision stage
   ref_t [REF_COPIES-1:0][STATES-1:0][STATES-1:0] refs_1;
   y_t [LANES-1:0] sample_1;
   y_t [SUB_BLOCK-1:0] tail_1;  // end of block b - 1
   y_t [WINDOW-1:0] window;  // symbols of every window, oldest first
 
-  // Block control: valid[n] and tag[n] belong to the block in stage n
-  logic previous_valid_1;  // FFE block b - 1
-  logic [LAT_MLSE:1] valid;  // from stage 2 on, blocks b - 1 to b + 1 were all valid
-  logic [LAT_MLSE:1] tag;
-  logic [DECIDE_STAGE:1][7:0] threshold;
-
-  // SET OF THE INCOMING BLOCK
-  assign level = in_blk.tag ? sets.set1.coef.level : sets.set0.coef.level;
-  assign feedback = in_blk.tag ? sets.set1.coef.feedback : sets.set0.coef.feedback;
-  assign relative_threshold = in_blk.tag ? sets.set1.coef.mlse_rel_thr : sets.set0.coef.mlse_rel_thr;
-
-  // BLOCK CONTROL
-  // Block b is in stage 1 while block b + 1 is at the input, so the window valid is formed on
-  // the way into stage 2.
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      previous_valid_1 <= 1'b0;
-      valid <= '0;
-      tag <= '0;
-    end else begin
-      previous_valid_1 <= valid[1];
-      valid[1] <= in_blk.valid;
-      valid[2] <= previous_valid_1 && valid[1] && in_blk.valid;
-      tag[1] <= in_blk.tag;
-      for (int n = 3; n <= LAT_MLSE; n++) begin
-        valid[n] <= valid[n-1];
-      end
-      for (int n = 2; n <= LAT_MLSE; n++) begin
-        tag[n] <= tag[n-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_dsp) begin
-    threshold[1] <= relative_threshold;
-    for (int n = 2; n <= DECIDE_STAGE; n++) begin
-      threshold[n] <= threshold[n-1];
-    end
-  end
-
-  // REFERENCES AND WINDOW
-  always_comb begin
-    for (int s = 0; s < STATES; s++) begin
-      echo[s] = PRODUCT_W'(feedback) * PRODUCT_W'(level[s]) + ROUND;
-      for (int t = 0; t < STATES; t++) begin
-        refs[s][t] = REF_W'(level[t]) + REF_W'(echo[s] >>> FB_FRAC);
-      end
-    end
-  end
-
-  // Every group of chunks reads its own copy to bound the load on a register bit. The keep on
-  // the block stops Yosys from merging the copies with each other or with the slicer's equal
-  // references.
-  (* keep *)
-  always_ff @(posedge clk_dsp) begin
-    for (int copy = 0; copy < REF_COPIES; copy++) begin
-      refs_1[copy] <= refs;
-    end
-  end
-
-  always_ff @(posedge clk_dsp) begin
-    sample_1 <= in_blk.data;
-    tail_1   <= sample_1[LANES-1-:SUB_BLOCK];
-  end
+  // BLOCK CONTROL, REFERENCES AND WINDOW
+  stg_mlse_front #(
+      .LANES          (LANES),
+      .STATES         (STATES),
+      .DECIDE_STAGE   (DECIDE_STAGE),
+      .REF_COPY_CHUNKS(REF_COPY_CHUNKS)
+  ) u_front (
+      .clk_dsp                (clk_dsp),
+      .rst_dsp_n              (rst_dsp_n),
+      .in_valid               (in_blk.valid),
+      .in_tag                 (in_blk.tag),
+      .in_data                (in_blk.data),
+      .set0_level             (sets.set0.coef.level),
+      .set1_level             (sets.set1.coef.level),
+      .set0_feedback          (sets.set0.coef.feedback),
+      .set1_feedback          (sets.set1.coef.feedback),
+      .set0_relative_threshold(sets.set0.coef.mlse_rel_thr),
+      .set1_relative_threshold(sets.set1.coef.mlse_rel_thr),
+      .out_valid              (out_valid),
+      .out_tag                (out_tag),
+      .out_threshold          (threshold),
+      .refs_1                 (refs_1),
+      .sample_1               (sample_1),
+      .tail_1                 (tail_1)
+  );
 
   // The lookahead symbols come straight from the input, with the references of block b.
   assign window = {in_blk.data[SUB_BLOCK-1:0], sample_1, tail_1};
@@ -188,7 +144,7 @@ module stg_mlse
         .forward  (forward),
         .backward (backward),
         .step     (step),
-        .threshold(threshold[DECIDE_STAGE]),
+        .threshold(threshold),
         .decision (decision[j]),
         .flag     (flag[j])
     );
@@ -212,7 +168,7 @@ module stg_mlse
     end
   end
 
-  assign out_blk.valid = valid[LAT_MLSE];
-  assign out_blk.tag   = tag[LAT_MLSE];
+  assign out_blk.valid = out_valid;
+  assign out_blk.tag   = out_tag;
 
 endmodule

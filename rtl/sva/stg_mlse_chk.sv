@@ -309,7 +309,7 @@ bind stg_mlse stg_mlse_chk #(
     .in_data(in_blk.data),
     .set0_coef(sets.set0.coef),
     .set1_coef(sets.set1.coef),
-    .threshold(threshold[DECIDE_STAGE]),
+    .threshold(threshold),
     .out_valid(out_blk.valid),
     .out_tag(out_blk.tag),
     .out_data(out_blk.data)

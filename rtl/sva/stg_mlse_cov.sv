@@ -45,10 +45,10 @@ bind stg_mlse stg_mlse_cov u_cov (
     .rst_dsp_n(rst_dsp_n),
     .in_valid(in_blk.valid),
     .in_tag(in_blk.tag),
-    .stage_valid(valid[1]),
-    .stage_tag(tag[1]),
-    .previous_valid(previous_valid_1),
-    .previous_tag(tag[2]),
+    .stage_valid(u_front.valid[1]),
+    .stage_tag(u_front.tag[1]),
+    .previous_valid(u_front.previous_valid_1),
+    .previous_tag(u_front.tag[2]),
     .set0_enable(sets.set0.mlse.enable),
     .set1_enable(sets.set1.mlse.enable)
 );
