@@ -47,3 +47,10 @@ endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# The delay line has 4,609 port bits on a die of 18 percent cells, so its clock tree spans far
+# and routing moved the hold of its input registers by up to 7 ps after the repair. Its hold
+# repair works to a margin of 20 ps for that.
+ifeq ($(DESIGN_NAME),stg_mlse_line)
+export HOLD_SLACK_MARGIN = 20
+endif
