@@ -892,7 +892,8 @@ buffer of NT - 1 samples before the block, the block and NT - 1 samples after it
 oldest first. The window starts at offset M from the oldest sample. The FFE therefore
 computes block b when block b + B arrives, and its latency does not depend on M or N.
 Every group of 16 lanes has its own copy of the taps, of M and of the last select step of
-its part of the window, so no window sample drives more than 16 lanes.
+its part of the window, and registers its window samples, so no window sample drives more
+than 16 lanes.
 
 References, slicer and DFE
 --------------------------

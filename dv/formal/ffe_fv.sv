@@ -1,4 +1,4 @@
-// FFE window select against the buffer rule: block b is presented when block b + B arrives.
+// FFE window select against the buffer rule: block b is registered when block b + B arrives.
 module ffe_fv
   import stg_pkg::*;
 #(
@@ -17,18 +17,19 @@ module ffe_fv
   localparam variant_e VARIANT = SHORT_REACH ? VARIANT_SR : VARIANT_LR;
   localparam int unsigned NT = ntaps(VARIANT);
   localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
-  localparam int unsigned DEPTH = 2 * SPAN;  // block b - B, block b + B being the input
+  localparam int unsigned DEPTH = 2 * SPAN + 1;  // block b - B of the registered window
   localparam int unsigned WINDOW = LANES + NT - 1;
   localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
   localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1;
-  localparam int unsigned SAMPLES = (DEPTH + 1) * LANES;
+  localparam int unsigned SAMPLES = (2 * SPAN + 1) * LANES;
+  localparam int unsigned PIPE = ffe_pipe(VARIANT);  // window register to lane outputs
 
   typedef coef_t [NT-1:0] taps_t;
 
   logic  [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window;
   coef_t [LANE_GROUPS-1:0][          NT-1:0]               coef;
-  logic                                                    block_valid;
-  logic                                                    block_tag;
+  logic                                                    out_valid;
+  logic                                                    out_tag;
 
   stg_ffe_window_flat #(
       .LANES  (LANES),
@@ -44,8 +45,8 @@ module ffe_fv
       .work_tag   (work_tag),
       .window     (window),
       .coef       (coef),
-      .block_valid(block_valid),
-      .block_tag  (block_tag)
+      .out_valid  (out_valid),
+      .out_tag    (out_tag)
   );
 
   // ENVIRONMENT
@@ -69,10 +70,10 @@ module ffe_fv
   logic       [DEPTH:1]                          valid_h;
   logic       [DEPTH:1]                          tag_h;
   logic       [DEPTH:1][LANES-1:0][SAMPLE_W-1:0] data_h;
-  taps_t                                         taps0_q;
-  taps_t                                         taps1_q;
-  shape_grp_t                                    shape0_q;
-  shape_grp_t                                    shape1_q;
+  taps_t      [    2:1]                          taps0_h;
+  taps_t      [    2:1]                          taps1_h;
+  shape_grp_t [    2:1]                          shape0_h;
+  shape_grp_t [    2:1]                          shape1_h;
   logic       [    7:0]                          run_q = '0;  // cycles out of reset, saturating
   logic       [DEPTH:0]                          valid_line;
   logic       [DEPTH:0]                          tag_line;
@@ -86,18 +87,19 @@ module ffe_fv
     valid_h  <= valid_line[DEPTH-1:0];
     tag_h    <= tag_line[DEPTH-1:0];
     data_h   <= data_line[DEPTH-1:0];
-    taps0_q  <= set0.coef.ffe[NT-1:0];
-    taps1_q  <= set1.coef.ffe[NT-1:0];
-    shape0_q <= set0.shape;
-    shape1_q <= set1.shape;
+    taps0_h  <= {taps0_h[1], set0.coef.ffe[NT-1:0]};
+    taps1_h  <= {taps1_h[1], set1.coef.ffe[NT-1:0]};
+    shape0_h <= {shape0_h[1], set0.shape};
+    shape1_h <= {shape1_h[1], set1.shape};
     if (!rst_dsp_n) run_q <= '0;
     else if (run_q != '1) run_q <= run_q + 1'b1;
   end
 
   // REFERENCE
-  // Block b entered SPAN cycles ago. Its window starts M samples after the oldest of the NT - 1
-  // samples before it, and its taps and SHAPE are those of its set on the edge at which block
-  // b + B - 1 entered, which was the last edge.
+  // The valid and tag are those of the block entering the window, which entered SPAN cycles
+  // ago. The window register holds block b, which entered SPAN + 1 cycles ago. Its window
+  // starts M samples after the oldest of the NT - 1 samples before it, and its taps and SHAPE
+  // are those of its set on the edge at which block b + B - 1 entered, two edges ago.
   logic                                                         valid_ref;
   logic       [     WINDOW-1:0][    SAMPLE_W-1:0]               window_ref;
   logic       [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] group_ref;  // lane group copies
@@ -109,12 +111,12 @@ module ffe_fv
   always_comb begin
     int position;
 
-    valid_ref = &valid_line;
-    for (int block = 0; block <= DEPTH; block++) begin
+    valid_ref = &valid_line[2*SPAN:0];
+    for (int block = 0; block <= 2 * SPAN; block++) begin
       samples[block*LANES+:LANES] = data_line[DEPTH-block];
     end
-    shape = tag_line[SPAN] ? shape1_q : shape0_q;
-    taps  = tag_line[SPAN] ? taps1_q : taps0_q;
+    shape = tag_line[SPAN+1] ? shape1_h[2] : shape0_h[2];
+    taps  = tag_line[SPAN+1] ? taps1_h[2] : taps0_h[2];
     for (int index = 0; index < WINDOW; index++) begin
       position = SPAN * LANES - (NT - 1) + index + int'(shape.main);
       window_ref[index] = samples[position];
@@ -130,15 +132,31 @@ module ffe_fv
     end
   end
 
+  // The valid and tag of the registered window reach the lane outputs PIPE edges later
+  logic [PIPE-1:0] valid_out_ref;
+  logic [PIPE-1:0] tag_out_ref;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      valid_out_ref <= '0;
+      tag_out_ref   <= '0;
+    end else begin
+      valid_out_ref <= {valid_out_ref[PIPE-2:0], valid_ref};
+      tag_out_ref   <= {tag_out_ref[PIPE-2:0], tag_line[SPAN]};
+    end
+  end
+
   // PROPERTIES
   // Once every block the reference reads entered after the reset. Every lane group holds its
   // own copy of the taps and of its part of the window.
   always_comb begin
     if (rst_dsp_n && run_q > 8'(DEPTH)) begin
-      a_valid : assert (block_valid == valid_ref);
-      a_tag : assert (block_tag == tag_line[SPAN]);
       a_window : assert (window == group_ref);
       a_coef : assert (coef == {LANE_GROUPS{coef_ref}});
+    end
+    if (rst_dsp_n && run_q > 8'(DEPTH + PIPE)) begin
+      a_valid : assert (out_valid == valid_out_ref[PIPE-1]);
+      a_tag : assert (out_tag == tag_out_ref[PIPE-1]);
     end
   end
 endmodule

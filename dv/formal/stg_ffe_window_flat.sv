@@ -19,8 +19,8 @@ module stg_ffe_window_flat
     input  logic                                                    work_tag,
     output logic  [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window,
     output coef_t [LANE_GROUPS-1:0][          NT-1:0]               coef,
-    output logic                                                    block_valid,
-    output logic                                                    block_tag
+    output logic                                                    out_valid,
+    output logic                                                    out_tag
 );
 
   function automatic set_t in_range(set_t set);
@@ -52,8 +52,8 @@ module stg_ffe_window_flat
       .sets       (sets.stage),
       .window     (window),
       .coef       (coef),
-      .block_valid(block_valid),
-      .block_tag  (block_tag)
+      .out_valid  (out_valid),
+      .out_tag    (out_tag)
   );
 
 endmodule

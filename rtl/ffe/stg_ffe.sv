@@ -13,15 +13,12 @@ module stg_ffe
 );
 
   localparam int unsigned NT = ntaps(VARIANT);
-  localparam int unsigned PIPE = ffe_pipe(VARIANT);
   localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
   localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1;
 
   // WINDOW
   logic [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window;
   coef_t [LANE_GROUPS-1:0][NT-1:0] coef;
-  logic block_valid;
-  logic block_tag;
 
   stg_ffe_window #(
       .LANES  (LANES),
@@ -33,8 +30,8 @@ module stg_ffe
       .sets(sets),
       .window(window),
       .coef(coef),
-      .block_valid(block_valid),
-      .block_tag(block_tag)
+      .out_valid(out_blk.valid),
+      .out_tag(out_blk.tag)
   );
 
   // LANES
@@ -58,22 +55,5 @@ module stg_ffe
         .y(out_blk.data[lane])
     );
   end
-
-  // VALID AND TAG PIPELINE
-  logic [PIPE-1:0] valid_q;
-  logic [PIPE-1:0] tag_q;
-
-  always_ff @(posedge clk_dsp) begin
-    if (!rst_dsp_n) begin
-      valid_q <= '0;
-      tag_q   <= '0;
-    end else begin
-      valid_q <= {valid_q[PIPE-2:0], block_valid};
-      tag_q   <= {tag_q[PIPE-2:0], block_tag};
-    end
-  end
-
-  assign out_blk.valid = valid_q[PIPE-1];
-  assign out_blk.tag   = tag_q[PIPE-1];
 
 endmodule

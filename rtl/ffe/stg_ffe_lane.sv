@@ -16,7 +16,7 @@ module stg_ffe_lane
   localparam int unsigned ACC_W = PROD_W + $clog2(NT);
   localparam int unsigned SUM_W = ACC_W - FFE_SHIFT;
   localparam int unsigned OPERANDS = NT + 1;  // products and one constant row
-  localparam int unsigned COMPRESS_STAGES = PIPE - 2;
+  localparam int unsigned COMPRESS_STAGES = PIPE - 2;  // window register and output stage apart
   localparam logic signed [SUM_W-1:0] Y_MAX = SUM_W'(2 ** (Y_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] Y_MIN = -SUM_W'(2 ** (Y_W - 1));
 
@@ -59,11 +59,13 @@ module stg_ffe_lane
   localparam logic [ACC_W-1:0] CONSTANT_ROW = ROUND - OFFSET;
 
   // MULTIPLY
-  logic signed [NT-1:0][PROD_W-1:0] product_q;
+  // The samples and taps come from registers of the window unit, so the products are the
+  // first logic of the first compress stage.
+  logic signed [NT-1:0][PROD_W-1:0] product;
 
-  always_ff @(posedge clk_dsp) begin
+  always_comb begin
     for (int tap = 0; tap < NT; tap++) begin
-      product_q[tap] <= $signed(samples[tap]) * coef[tap];
+      product[tap] = $signed(samples[tap]) * coef[tap];
     end
   end
 
@@ -75,7 +77,7 @@ module stg_ffe_lane
 
     if (level == 0) begin : g_operands
       for (genvar tap = 0; tap < NT; tap++) begin : g_tap
-        assign rows[tap] = ACC_W'({~product_q[tap][PROD_W-1], product_q[tap][PROD_W-2:0]});
+        assign rows[tap] = ACC_W'({~product[tap][PROD_W-1], product[tap][PROD_W-2:0]});
       end
       assign rows[NT] = CONSTANT_ROW;
     end else begin : g_reduce

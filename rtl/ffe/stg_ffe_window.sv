@@ -14,12 +14,13 @@ module stg_ffe_window
     stg_set_if.stage sets,
     output logic [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window,  // per lane group
     output coef_t [LANE_GROUPS-1:0][NT-1:0] coef,  // per lane group, j >= N cleared
-    output logic block_valid,
-    output logic block_tag
+    output logic out_valid,  // block at the lane outputs
+    output logic out_tag
 );
 
   localparam int unsigned WINDOW = LANES + NT - 1;
   localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
+  localparam int unsigned PIPE = ffe_pipe(VARIANT);
   localparam int unsigned HISTORY = LANES * SPAN + NT - 1;  // stored samples
   localparam int unsigned BUFFER = LANES + 2 * (NT - 1);
   localparam int unsigned SELECT_W = $clog2(NT);
@@ -59,18 +60,35 @@ module stg_ffe_window
     end
   end
 
-  assign block_valid = &valid_line;
-  assign block_tag   = tag_line[SPAN];
+  // The window register and the lanes take PIPE edges, and the block's valid and tag follow
+  logic [PIPE-1:0] out_valid_q;
+  logic [PIPE-1:0] out_tag_q;
+
+  always_ff @(posedge clk_dsp) begin
+    if (!rst_dsp_n) begin
+      out_valid_q <= '0;
+      out_tag_q   <= '0;
+    end else begin
+      out_valid_q <= {out_valid_q[PIPE-2:0], &valid_line};
+      out_tag_q   <= {out_tag_q[PIPE-2:0], tag_line[SPAN]};
+    end
+  end
+
+  assign out_valid = out_valid_q[PIPE-1];
+  assign out_tag   = out_tag_q[PIPE-1];
 
   // PER-BLOCK CAPTURE
-  // The block that enters the window on the next edge is at line SPAN - 1 now. Its
-  // select and masked taps are registered once per group of lanes.
+  // The block that enters the window on the next edge is at line SPAN - 1 now. Its select
+  // is registered once per group of lanes. Its masked taps are registered once and copied
+  // to every group on the following edge, when the block's window is registered and reaches
+  // the multipliers.
   logic next_tag;
   coef_t [NT-1:0] next_taps;
   coef_t [NT-1:0] next_coef;
   logic [SELECT_W-1:0] next_main;
   logic [NTAPS_W-1:0] next_ntaps;
   logic [LANE_GROUPS-1:0][SELECT_W-1:0] main_q;
+  coef_t [NT-1:0] captured_coef;  // taps of the block in the window
 
   assign next_tag = tag_line[SPAN-1];
   assign next_taps = next_tag ? sets.set1.coef.ffe[NT-1:0] : sets.set0.coef.ffe[NT-1:0];
@@ -84,14 +102,18 @@ module stg_ffe_window
     end
   end
 
-  // Every copy is loaded on the same edge from the same set, so all copies hold the fields
-  // of the block entering the window. The keep sits on the block because Yosys merges
-  // identical flops.
+  always_ff @(posedge clk_dsp) begin
+    captured_coef <= next_coef;
+  end
+
+  // Every copy is loaded on the same edge from the same source, so all select copies hold
+  // the cursor of the block in the window and all tap copies the taps of the block in the
+  // multipliers. The keep sits on the block because Yosys merges identical flops.
   (* keep *)
   always_ff @(posedge clk_dsp) begin
     for (int group = 0; group < LANE_GROUPS; group++) begin
       main_q[group] <= next_main;
-      coef[group]   <= next_coef;
+      coef[group]   <= captured_coef;
     end
   end
 
@@ -125,16 +147,25 @@ module stg_ffe_window
 
   // LAST STEP PER LANE GROUP
   // Entry e of group g is window sample g * COPY_LANES + e, oldest first. Every group gets
-  // its own copy of the last step, selected by its own copy of the cursor, because a shared
-  // window sample would drive all NT lanes that read it. An entry past the window is read
-  // by no lane.
+  // its own copy of the last step, selected by its own copy of the cursor, and registers
+  // its entries, so a window sample drives at most COPY_LANES lanes and from a flop. The
+  // mapper does not see the lane loads behind the kept lane module and mapped the last step
+  // to cells far too weak for them. An entry past the window is read by no lane.
   for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_group
     for (genvar entry = 0; entry < GROUP_WINDOW; entry++) begin : g_entry
       localparam int unsigned INDEX = group * COPY_LANES + entry;
 
       if (INDEX < WINDOW) begin : g_sample
-        assign window[group][entry] = main_q[group][0] ? g_shift[SELECT_W-1].shifted[INDEX+1]
-                                                       : g_shift[SELECT_W-1].shifted[INDEX];
+        logic [SAMPLE_W-1:0] selected;
+
+        assign selected = main_q[group][0] ? g_shift[SELECT_W-1].shifted[INDEX+1]
+                                           : g_shift[SELECT_W-1].shifted[INDEX];
+
+        // Kept per group like the select and tap copies
+        (* keep *)
+        always_ff @(posedge clk_dsp) begin
+          window[group][entry] <= selected;
+        end
       end else begin : g_pad
         assign window[group][entry] = '0;
       end

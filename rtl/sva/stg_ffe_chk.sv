@@ -25,7 +25,7 @@ module stg_ffe_chk
     input logic out_valid,
     input logic out_tag,
     input y_t [LANES-1:0] out_data,
-    input logic [LANE_GROUPS-1:0][SELECT_W-1:0] main,  // select copies of the multiply stage
+    input logic [LANE_GROUPS-1:0][SELECT_W-1:0] main,  // select copies of the window register
     input coef_t [LANE_GROUPS-1:0][NT-1:0] coef  // tap copies of the multiply stage
 );
 
@@ -60,14 +60,15 @@ module stg_ffe_chk
   logic [COUNT_W-1:0] clean_edges;  // edges since reset, saturating at DEPTH
   taps_t taps0;
   taps_t taps1;
-  taps_t taps0_q;
-  taps_t taps1_q;
+  taps_t [2:1] taps0_hist;
+  taps_t [2:1] taps1_hist;
   logic [DEPTH:0] tag_line;  // entry 0 is the input
-  taps_t captured_taps;  // set of the next block to enter the window, read on its edge
+  taps_t copied_taps;  // set of the block in the multiply stage, read on its edge
 
   assign taps0 = masked_taps(set0_taps, set0_ntaps);
   assign taps1 = masked_taps(set1_taps, set1_ntaps);
   assign tag_line = {tag_hist, in_tag};
+  assign copied_taps = read_taps_hist[2];
 
   always_ff @(posedge clk_dsp) begin
     valid_hist <= {valid_hist[DEPTH-1:1], in_valid & rst_dsp_n};
@@ -76,9 +77,8 @@ module stg_ffe_chk
     data_hist <= {data_hist[DEPTH-1:1], in_data};
     legal_hist <= {legal_hist[DEPTH-1:1], shape_legal(in_tag ? set1_shape : set0_shape)};
     read_taps_hist <= {read_taps_hist[READ-1:1], tag_line[SPAN-1] ? taps1 : taps0};
-    taps0_q <= taps0;
-    taps1_q <= taps1;
-    captured_taps <= tag_line[SPAN-1] ? taps1 : taps0;
+    taps0_hist <= {taps0_hist[1], taps0};
+    taps1_hist <= {taps1_hist[1], taps1};
     if (!rst_dsp_n) begin
       clean_edges <= '0;
     end else if (clean_edges < COUNT_W'(DEPTH)) begin
@@ -96,8 +96,8 @@ module stg_ffe_chk
   assign window_valid = &valid_hist[LATENCY+SPAN:LATENCY-SPAN];
   assign span_clean = clean_edges == COUNT_W'(DEPTH);
   assign entry_clean = clean_edges > COUNT_W'(SPAN);
-  assign sets_stable = taps0_q == taps0 && taps1_q == taps1;
-  assign mult_taps = tag_hist[SPAN] ? taps1 : taps0;
+  assign sets_stable = taps0_hist == {2{taps0}} && taps1_hist == {2{taps1}};
+  assign mult_taps = tag_hist[SPAN+1] ? taps1 : taps0;
 
   // VALID RULE
   assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n) out_valid |-> window_valid)
@@ -117,20 +117,21 @@ module stg_ffe_chk
 
   // WINDOW SELECT AND TAPS
   // SHAPE of a set never changes while blocks tagged with it are in flight, so the select
-  // at the multiply must be the main cursor the block's set had when the block came in.
-  // Every lane group has its own copy of the select and the taps, and each copy must hold
-  // the set named by the tag of the block it multiplies.
+  // of the window must be the main cursor the block's set had when the block came in.
+  // Every lane group has its own copy of the select and the taps. Each select copy must hold
+  // the set named by the tag of the block in the window, and each tap copy the set named by
+  // the tag of the block it multiplies, one edge later.
   for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_copy
     assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
         entry_clean |-> main[group] == main_hist[SPAN])
     else $error("FFE window select of lane group %0d changed during the block's pass", group);
 
     assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-        entry_clean |-> coef[group] == captured_taps)
+        entry_clean |-> coef[group] == copied_taps)
     else $error("FFE taps of lane group %0d not read from the block's set on its edge", group);
 
-    // The taps are captured one edge before the multiply, so they are only compared with
-    // the current set when neither set moved on that edge.
+    // The taps are read two edges before the multiply, so they are only compared with the
+    // current set when neither set moved on those edges.
     assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
         entry_clean && sets_stable |-> coef[group] == mult_taps)
     else

@@ -17,8 +17,8 @@ module stg_ffe_window_layout
     input  set_t                                                    set1,
     output logic  [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window,
     output coef_t [LANE_GROUPS-1:0][          NT-1:0]               coef,
-    output logic                                                    block_valid,
-    output logic                                                    block_tag
+    output logic                                                    out_valid,
+    output logic                                                    out_tag
 );
   stg_blk_if #(
       .LANES(LANES),
@@ -43,8 +43,8 @@ module stg_ffe_window_layout
       .sets       (sets.stage),
       .window     (window),
       .coef       (coef),
-      .block_valid(block_valid),
-      .block_tag  (block_tag)
+      .out_valid  (out_valid),
+      .out_tag    (out_tag)
   );
 
 endmodule
