@@ -48,9 +48,10 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# The delay line has 4,609 port bits on a die of 18 percent cells, so its clock tree spans far
-# and routing moved the hold of its input registers by up to 7 ps after the repair. Its hold
-# repair works to a margin of 20 ps for that.
-ifeq ($(DESIGN_NAME),stg_mlse_line)
+# The MLSE delay line (4,609 port bits, 18 percent cells) and the LR FFE window (17 percent)
+# have dies set by their pins, so their clock trees span far, and routing moved the hold of
+# their input registers by up to 7 ps past the repair. Their hold repair works to a margin
+# of 20 ps for that.
+ifneq ($(filter $(DESIGN_NAME)_$(SYN_VARIANT),stg_mlse_line_lr stg_ffe_window_layout_lr),)
 export HOLD_SLACK_MARGIN = 20
 endif
