@@ -42,8 +42,10 @@ module stg_ffe
     localparam int unsigned OFFSET = lane % COPY_LANES;
     logic [NT-1:0][SAMPLE_W-1:0] samples;
 
-    for (genvar tap = 0; tap < NT; tap++) begin : g_tap
-      assign samples[tap] = window[GROUP][OFFSET+NT-1-tap];
+    always_comb begin
+      for (int tap = 0; tap < NT; tap++) begin
+        samples[tap] = window[GROUP][OFFSET+NT-1-tap];
+      end
     end
 
     stg_ffe_lane #(
