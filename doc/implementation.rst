@@ -17,26 +17,25 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
 
 * LR timing at 160 lanes needs about 13.4 GB. ``make synth`` runs each step under a 16 GB
   address space limit, and ``SYNTH_STEPS=sta`` repeats the timing alone on the last
-  netlist. On this tree LR took 25 minutes of synthesis and 13.4 GB for timing, and SR 17
-  minutes and 4.0 GB.
+  netlist. On this tree LR took 37 minutes of synthesis and 13.3 GB for timing, and SR 21
+  minutes and 4.1 GB, beside layouts and a CI run.
 * The FFE taps and window select, the trim's zeroing valid and the decode's output valid,
   order fields and (LR) source and precoding enables have one register copy per 16 lanes,
   kept through synthesis like the slicer's set-derived registers. Without them every FFE
   coefficient bit drove all 160 lanes, far beyond the slew and load limits.
 * Every lane group also has its own copy of the last step of the FFE window select, driven
-  by its own select copy, so a window sample drives at most 16 lanes instead of up to 24.
-  The copies took the 160-lane LR run at SS from 70,121 slew violations (up to 761 ps
-  against 320 ps) and 420 capacitance violations to 39,900 and none at SS. 39,160 of the pins are
-  FFE lane inputs and the rest the window select outputs that drive them. SR has no violation
-  at either corner.
+  by its own select copy, and registers its part of the window, so every window sample bit
+  is a DFFHQx4 flop that drives at most 16 lanes. The mapper does not see the lane loads
+  behind the kept lane module, so a gate at that place is mapped far too weak. The window
+  register takes the place of the lanes' product registers, and each lane multiplies in its
+  first compress stage, so the FFE latency is unchanged. The taps are read once, on the
+  specified edge, into one register and copied to the lane groups on the next edge.
+* In SR the multiplies of the first compress stage load bit 1 of the first tap 6.2 fF per
+  lane, so its copy drives 98.51 fF at FF against the 92.16 fF limit of a DFFHQx4, in each
+  of the 10 lane groups. LR has no violation at either corner.
 * The MLSE's branch references have one register copy per four chunks, kept apart like the
   slicer's copies. With a single copy, Yosys merged it with the slicer's equal reference
   register, which then drove 102.31 against its FF capacitance limit of 92.16.
-* The remaining SS slew violations are all on window samples. The mapper does not see the
-  lane loads behind the kept lane module and maps the last step to AO21x1 cells, which
-  reach 555 ps on 16 lanes and 339 ps on 8. The tap copies are DFFHQx4 registers and drive
-  16 lanes within the limits, but the window has no register between its select and the
-  lanes.
 * ``make synth`` counts the slew and capacitance violations at each corner and fails on
   any. The histogram macro's write mask is buffered in groups of four pins in
   ``syn/stg_ram_1r1w.sv``.
@@ -49,9 +48,9 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
 .. csv-table:: Cells and area per unit at 160 lanes (``make synth``, instances times cells, area of one instance in µm²)
    :header: "unit", "SR", "LR"
 
-   "top level (units not kept as modules)", "256,153, 33,460.9", "365,885, 66,068.2"
-   "trim lane group", "10 x 16,063, 1,803.4", "10 x 15,681, 1,767.0"
-   "FFE lane", "160 x 4,552, 567.8", "160 x 13,875, 1,725.4"
+   "top level (units not kept as modules)", "261,041, 34,461.1", "369,596, 67,341.6"
+   "trim lane group", "10 x 16,247, 1,822.9", "10 x 16,297, 1,831.1"
+   "FFE lane", "160 x 4,841, 557.2", "160 x 13,762, 1,600.4"
    "slicer lane", "160 x 1,526, 167.2", "160 x 1,549, 169.3"
    "slicer prefix", "28,184, 2,660.6", "28,184, 2,660.6"
    "loop filter", "2,842, 335.4", "2,751, 322.8"
@@ -62,7 +61,7 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
    "MLSE product trees (two halves)", "", "12 x 35,198, 4,135.3 and 12 x 34,523, 4,047.5"
    "MLSE forward and backward", "", "10 x 31,294, 4,049.1 and 10 x 29,671, 4,002.3"
    "MLSE decision", "", "10 x 8,206, 966.6"
-   "total", "1,427,778, 173,443.0", "4,894,373, 620,682.2"
+   "total", "1,480,746, 172,937.9", "4,886,164, 602,599.6"
 
 The MLSE product trees take about 4,900
 cells per product. Their first stage holds two min-plus levels and the second the octet
@@ -87,7 +86,8 @@ patterns can share the build folder, because every unit has its own folders.
 * The units are the modules that ``make synth`` keeps and the parts of its top level. The
   trim is split into one lane group (``stg_trim_lanes``) and its tables, statistics,
   tracking and AGC (``stg_trim_track``). The input register, the CTLE code and the status
-  and event logic are ``stg_core_glue``. The FFE's valid and tag pipeline is in no unit.
+  and event logic are ``stg_core_glue``. The FFE's valid and tag pipeline is part of its
+  window (``stg_ffe_window_layout``).
   The MLSE's block control, reference products and sample registers are in
   ``stg_mlse_front``.
 * The core is filled to 40 percent unless the port bits need more perimeter. The die is
@@ -109,14 +109,14 @@ patterns can share the build folder, because every unit has its own folders.
   and a net with two or more pins but no wire counts as unrouted. The report lists the worst
   path from an input port to each output port (``through`` lines of ``pnr_report.log``).
 
-The layout table of the README holds the units routed on this tree. The decode unit, the
-LR FFE lane, the monitors and the MLSE metric chunk were routed with no DRC violation and
-positive slack on earlier trees, before the port delays were taken from the
-unit's own clock, and were not laid out again. Under the clock-referenced delays the
-register file needs 34 hold buffers after clock tree synthesis, where the ideal edge had
-left 4,554 endpoints that the hold repair could not fix within the flow's buffer limit, and
-it routes with ``pclk`` at the DSP period. The LR adaptation, routed under the ideal edge,
-retimes at -26.4 ps of WC setup under the new delays.
+The layout table of the README holds the units routed on this tree or on earlier trees with
+the same RTL and constraints of those units. The register file needs 34 hold buffers after
+clock tree synthesis under the clock-referenced delays, and it routes with ``pclk`` at the
+DSP period. The MLSE delay line and the LR FFE window have dies set by their pins, at 18 and
+17 percent cells, so their clock trees span the die, and routing moved the hold of their
+input registers by up to 7 ps past the repair of clock tree synthesis. Their hold repair
+works to a 20 ps margin (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), which leaves them
+at +9.9 ps and +14.9 ps of WC hold. The SR register file was not laid out on this tree.
 
 The sequencer's end of ``sw_abort`` was timed on its synthesized netlist only, at +203 ps
 of slow-corner setup slack (OpenSTA with ``syn/sta.tcl``). Each trim part synthesizes to
