@@ -19,8 +19,9 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
   address space limit, and ``SYNTH_STEPS=sta`` repeats the timing alone on the last
   netlist. On this tree LR took 37 minutes of synthesis and 13.3 GB for timing, and SR 21
   minutes and 4.1 GB, beside layouts and a CI run.
-* The FFE taps and window select, the trim's zeroing valid and the decode's output valid,
-  order fields and (LR) source and precoding enables have one register copy per 16 lanes,
+* The FFE window select, the trim's zeroing valid and the decode's output valid, order
+  fields and (LR) source and precoding enables have one register copy per 16 lanes, and the
+  FFE taps one per 8 lanes,
   kept through synthesis like the slicer's set-derived registers. Without them every FFE
   coefficient bit drove all 160 lanes, far beyond the slew and load limits.
 * Every lane group also has its own copy of the last step of the FFE window select, driven
@@ -29,10 +30,10 @@ Both use ideal clocks and no wires, so their slack is not a layout result.
   behind the kept lane module, so a gate at that place is mapped far too weak. The window
   register takes the place of the lanes' product registers, and each lane multiplies in its
   first compress stage, so the FFE latency is unchanged. The taps are read once, on the
-  specified edge, into one register and copied to the lane groups on the next edge.
-* In SR the multiplies of the first compress stage load bit 1 of the first tap 6.2 fF per
-  lane, so its copy drives 98.51 fF at FF against the 92.16 fF limit of a DFFHQx4, in each
-  of the 10 lane groups. LR has no violation at either corner.
+  specified edge, into one register and copied to the tap copies on the next edge.
+* In SR the multiplies of the first compress stage load a tap bit about 6.2 fF per lane, so
+  a copy serves 8 lanes. Bit 1 of the first tap then drives 36 to 49 fF at FF, against the
+  92.16 fF limit of a DFFHQx4.
 * The MLSE's branch references have one register copy per four chunks, kept apart like the
   slicer's copies. With a single copy, Yosys merged it with the slicer's equal reference
   register, which then drove 102.31 against its FF capacitance limit of 92.16.

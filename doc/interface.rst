@@ -891,9 +891,9 @@ The hardware is a fixed NT-tap FIR over a window of LANES + NT - 1 samples selec
 buffer of NT - 1 samples before the block, the block and NT - 1 samples after it, stored
 oldest first. The window starts at offset M from the oldest sample. The FFE therefore
 computes block b when block b + B arrives, and its latency does not depend on M or N.
-Every group of 16 lanes has its own copy of the taps, of M and of the last select step of
-its part of the window, and registers its window samples, so no window sample drives more
-than 16 lanes.
+Every group of 16 lanes has its own copy of M and of the last select step of its part of
+the window, and registers its window samples, so no window sample drives more than 16 lanes.
+Every 8 lanes have their own copy of the taps.
 
 References, slicer and DFE
 --------------------------

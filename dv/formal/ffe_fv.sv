@@ -21,13 +21,14 @@ module ffe_fv
   localparam int unsigned WINDOW = LANES + NT - 1;
   localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
   localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1;
+  localparam int unsigned TAP_COPIES = (LANES + TAP_COPY_LANES - 1) / TAP_COPY_LANES;
   localparam int unsigned SAMPLES = (2 * SPAN + 1) * LANES;
   localparam int unsigned PIPE = ffe_pipe(VARIANT);  // window register to lane outputs
 
   typedef coef_t [NT-1:0] taps_t;
 
   logic  [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window;
-  coef_t [LANE_GROUPS-1:0][          NT-1:0]               coef;
+  coef_t [ TAP_COPIES-1:0][          NT-1:0]               coef;
   logic                                                    out_valid;
   logic                                                    out_tag;
 
@@ -148,11 +149,11 @@ module ffe_fv
 
   // PROPERTIES
   // Once every block the reference reads entered after the reset. Every lane group holds its
-  // own copy of the taps and of its part of the window.
+  // own part of the window, and every TAP_COPY_LANES lanes have their own copy of the taps.
   always_comb begin
     if (rst_dsp_n && run_q > 8'(DEPTH)) begin
       a_window : assert (window == group_ref);
-      a_coef : assert (coef == {LANE_GROUPS{coef_ref}});
+      a_coef : assert (coef == {TAP_COPIES{coef_ref}});
     end
     if (rst_dsp_n && run_q > 8'(DEPTH + PIPE)) begin
       a_valid : assert (out_valid == valid_out_ref[PIPE-1]);

@@ -15,10 +15,11 @@ module stg_ffe
   localparam int unsigned NT = ntaps(VARIANT);
   localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES;
   localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1;
+  localparam int unsigned TAP_COPIES = (LANES + TAP_COPY_LANES - 1) / TAP_COPY_LANES;
 
   // WINDOW
   logic [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window;
-  coef_t [LANE_GROUPS-1:0][NT-1:0] coef;
+  coef_t [TAP_COPIES-1:0][NT-1:0] coef;
 
   stg_ffe_window #(
       .LANES  (LANES),
@@ -35,11 +36,12 @@ module stg_ffe
   );
 
   // LANES
-  // Lane k reads window samples k .. k + NT - 1 from its group's copy, and tap j meets
-  // sample k + NT - 1 - j.
+  // Lane k reads window samples k .. k + NT - 1 from its group's copy and the taps from
+  // its own tap copy, and tap j meets sample k + NT - 1 - j.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     localparam int unsigned GROUP = lane / COPY_LANES;
     localparam int unsigned OFFSET = lane % COPY_LANES;
+    localparam int unsigned TAP_COPY = lane / TAP_COPY_LANES;
     logic [NT-1:0][SAMPLE_W-1:0] samples;
 
     always_comb begin
@@ -53,7 +55,7 @@ module stg_ffe
     ) u_lane (
         .clk_dsp(clk_dsp),
         .samples(samples),
-        .coef(coef[GROUP]),
+        .coef(coef[TAP_COPY]),
         .y(out_blk.data[lane])
     );
   end

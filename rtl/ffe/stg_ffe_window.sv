@@ -6,14 +6,15 @@ module stg_ffe_window
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
     localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES,
-    localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1
+    localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1,
+    localparam int unsigned TAP_COPIES = (LANES + TAP_COPY_LANES - 1) / TAP_COPY_LANES
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
     stg_blk_if.dst in_blk,
     stg_set_if.stage sets,
     output logic [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window,  // per lane group
-    output coef_t [LANE_GROUPS-1:0][NT-1:0] coef,  // per lane group, j >= N cleared
+    output coef_t [TAP_COPIES-1:0][NT-1:0] coef,  // per TAP_COPY_LANES lanes, j >= N cleared
     output logic out_valid,  // block at the lane outputs
     output logic out_tag
 );
@@ -80,8 +81,10 @@ module stg_ffe_window
   // PER-BLOCK CAPTURE
   // The block that enters the window on the next edge is at line SPAN - 1 now. Its select
   // is registered once per group of lanes. Its masked taps are registered once and copied
-  // to every group on the following edge, when the block's window is registered and reaches
-  // the multipliers.
+  // on the following edge, when the block's window is registered and reaches the
+  // multipliers. A tap copy serves TAP_COPY_LANES lanes, half a lane group, so that a tap
+  // bit, which loads each lane's multiply by about 6.2 fF in SR, stays within the load limit
+  // of its flop at the fast corner.
   logic next_tag;
   coef_t [NT-1:0] next_taps;
   coef_t [NT-1:0] next_coef;
@@ -113,7 +116,9 @@ module stg_ffe_window
   always_ff @(posedge clk_dsp) begin
     for (int group = 0; group < LANE_GROUPS; group++) begin
       main_q[group] <= next_main;
-      coef[group]   <= captured_coef;
+    end
+    for (int copy = 0; copy < TAP_COPIES; copy++) begin
+      coef[copy] <= captured_coef;
     end
   end
 
@@ -161,7 +166,7 @@ module stg_ffe_window
         assign selected = main_q[group][0] ? g_shift[SELECT_W-1].shifted[INDEX+1]
                                            : g_shift[SELECT_W-1].shifted[INDEX];
 
-        // Kept per group like the select and tap copies
+        // Kept like the select and tap copies
         (* keep *)
         always_ff @(posedge clk_dsp) begin
           window[group][entry] <= selected;

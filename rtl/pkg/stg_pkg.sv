@@ -13,6 +13,7 @@ package stg_pkg;
   localparam int unsigned SLICES = 32;
   localparam int unsigned SUB_BLOCK = 16;  // MLSE sub-block, warm-up and lookahead length
   localparam int unsigned COPY_LANES = 16;  // lanes served by one copy of a set field
+  localparam int unsigned TAP_COPY_LANES = 8;  // lanes served by one copy of the FFE taps
 
   // DATAPATH WIDTHS
   localparam int unsigned ADC_W = 7;

@@ -7,7 +7,8 @@ module stg_ffe_chk
     localparam int unsigned NT = ntaps(VARIANT),
     localparam int unsigned SELECT_W = $clog2(NT),
     localparam int unsigned NTAPS_W = 5,
-    localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES
+    localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES,
+    localparam int unsigned TAP_COPIES = (LANES + TAP_COPY_LANES - 1) / TAP_COPY_LANES
 ) (
     input logic clk_dsp,
     input logic rst_dsp_n,
@@ -26,7 +27,8 @@ module stg_ffe_chk
     input logic out_tag,
     input y_t [LANES-1:0] out_data,
     input logic [LANE_GROUPS-1:0][SELECT_W-1:0] main,  // select copies of the window register
-    input coef_t [LANE_GROUPS-1:0][NT-1:0] coef  // tap copies of the multiply stage
+    input coef_t [NT-1:0] captured,  // taps of the block entering the window next
+    input coef_t [TAP_COPIES-1:0][NT-1:0] coef  // tap copies of the multiply stage
 );
 
   localparam int unsigned SPAN = ffe_span(VARIANT, LANES);
@@ -64,6 +66,7 @@ module stg_ffe_chk
   taps_t [2:1] taps1_hist;
   logic [DEPTH:0] tag_line;  // entry 0 is the input
   taps_t copied_taps;  // set of the block in the multiply stage, read on its edge
+  taps_t captured_q;  // captured taps one edge ago
 
   assign taps0 = masked_taps(set0_taps, set0_ntaps);
   assign taps1 = masked_taps(set1_taps, set1_ntaps);
@@ -79,6 +82,7 @@ module stg_ffe_chk
     read_taps_hist <= {read_taps_hist[READ-1:1], tag_line[SPAN-1] ? taps1 : taps0};
     taps0_hist <= {taps0_hist[1], taps0};
     taps1_hist <= {taps1_hist[1], taps1};
+    captured_q <= captured;
     if (!rst_dsp_n) begin
       clean_edges <= '0;
     end else if (clean_edges < COUNT_W'(DEPTH)) begin
@@ -118,24 +122,34 @@ module stg_ffe_chk
   // WINDOW SELECT AND TAPS
   // SHAPE of a set never changes while blocks tagged with it are in flight, so the select
   // of the window must be the main cursor the block's set had when the block came in.
-  // Every lane group has its own copy of the select and the taps. Each select copy must hold
-  // the set named by the tag of the block in the window, and each tap copy the set named by
-  // the tag of the block it multiplies, one edge later.
-  for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_copy
+  // Every lane group has its own copy of the select, and every TAP_COPY_LANES lanes have
+  // their own copy of the taps. Each select copy must hold the set named by the tag of the
+  // block in the window. The taps are captured once, one edge before their block enters
+  // the window, and every tap copy must hold the captured taps one edge later.
+  assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+      entry_clean |-> captured == read_taps_hist[1])
+  else $error("FFE captured taps not read from the block's set on its edge");
+
+  for (genvar group = 0; group < LANE_GROUPS; group++) begin : g_select_copy
     assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
         entry_clean |-> main[group] == main_hist[SPAN])
     else $error("FFE window select of lane group %0d changed during the block's pass", group);
+  end
+
+  for (genvar copy = 0; copy < TAP_COPIES; copy++) begin : g_tap_copy
+    assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
+        entry_clean |-> coef[copy] == captured_q)
+    else $error("FFE tap copy %0d differs from the captured taps of the edge before", copy);
 
     assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-        entry_clean |-> coef[group] == copied_taps)
-    else $error("FFE taps of lane group %0d not read from the block's set on its edge", group);
+        entry_clean |-> coef[copy] == copied_taps)
+    else $error("FFE tap copy %0d not read from the block's set on its edge", copy);
 
     // The taps are read two edges before the multiply, so they are only compared with the
     // current set when neither set moved on those edges.
     assert property (@(posedge clk_dsp) disable iff (!rst_dsp_n)
-        entry_clean && sets_stable |-> coef[group] == mult_taps)
-    else
-      $error("FFE taps of lane group %0d not taken from the set named by the block's tag", group);
+        entry_clean && sets_stable |-> coef[copy] == mult_taps)
+    else $error("FFE tap copy %0d not taken from the set named by the block's tag", copy);
   end
 
   // DATA LATENCY
@@ -195,5 +209,6 @@ bind stg_ffe stg_ffe_chk #(
     .out_tag(out_blk.tag),
     .out_data(out_blk.data),
     .main(u_window.main_q),
+    .captured(u_window.captured_coef),
     .coef(coef)
 );

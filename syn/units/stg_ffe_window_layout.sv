@@ -6,7 +6,8 @@ module stg_ffe_window_layout
     parameter variant_e VARIANT = VARIANT_LR,
     localparam int unsigned NT = ntaps(VARIANT),
     localparam int unsigned LANE_GROUPS = (LANES + COPY_LANES - 1) / COPY_LANES,
-    localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1
+    localparam int unsigned GROUP_WINDOW = COPY_LANES + NT - 1,
+    localparam int unsigned TAP_COPIES = (LANES + TAP_COPY_LANES - 1) / TAP_COPY_LANES
 ) (
     input  logic                                                    clk_dsp,
     input  logic                                                    rst_dsp_n,
@@ -16,7 +17,7 @@ module stg_ffe_window_layout
     input  set_t                                                    set0,
     input  set_t                                                    set1,
     output logic  [LANE_GROUPS-1:0][GROUP_WINDOW-1:0][SAMPLE_W-1:0] window,
-    output coef_t [LANE_GROUPS-1:0][          NT-1:0]               coef,
+    output coef_t [ TAP_COPIES-1:0][          NT-1:0]               coef,
     output logic                                                    out_valid,
     output logic                                                    out_tag
 );
