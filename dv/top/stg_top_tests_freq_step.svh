@@ -6,9 +6,11 @@ localparam int FSTEP_FALL_LIMIT = 2048;  // step to REACQUIRE
 localparam int FSTEP_ALIGN_LIMIT = 16;  // BRINGUP_DONE on irq to the alignment
 localparam int FSTEP_IRQ_LIMIT = 16;  // BRINGUP_DONE read to irq seen
 localparam int FSTEP_PATH_LIMIT = 24;  // state changes listed
+localparam int FSTEP_LOS_LIMIT = 4 * 64 + 64;  // line off to WAIT_SIGNAL
 
 // Updates of blocks that left the slicer in TRACK can still land LAT_ADAPT edges into
-// REACQUIRE. One more cycle allows for a registered adapt_run.
+// REACQUIRE, or into WAIT_SIGNAL after a loss of signal. One more cycle allows for a registered
+// adapt_run.
 localparam int FSTEP_FROZEN_AFTER = LAT_ADAPT + 1;
 
 // Design's sequencer and working taps from the step on, read half a cycle from the clock edge
@@ -29,6 +31,14 @@ longint     fstep_taps_changed = 0;  // REACQUIRE cycles whose taps differ from 
 longint     fstep_taps_first = -1;
 longint     fstep_slips_entry = -1;  // model's slips at the first REACQUIRE entry and at the return
 longint     fstep_slips_return = -1;
+longint     fstep_reacquire_f = 0;  // model's f at the first REACQUIRE entry
+
+// Loss of signal at the step
+int         fstep_off_cycles = 0;
+longint     fstep_back_edge = -1;  // line back on
+longint     fstep_wait_edge = -1;  // first entry into WAIT_SIGNAL
+longint     fstep_agc_edge = -1;  // first entry into AGC
+longint     fstep_hold_edge = -1;  // first entry into a state that holds the taps
 
 // Output symbols before the sink's first, less the transmitted symbols before its first
 longint     fstep_sink_base = 0;
@@ -37,21 +47,37 @@ longint     fstep_aligned_edge = -1;
 
 always @(negedge clk_dsp) if (fstep_watching) fstep_observe();
 
+// States out of TRACK in which the working taps must hold: REACQUIRE, and after a loss of
+// signal also WAIT_SIGNAL and AGC
+function automatic bit fstep_holds(seq_state_e state);
+  return state == SEQ_REACQUIRE ||
+      (fstep_off_cycles > 0 && state inside {SEQ_WAIT_SIGNAL, SEQ_AGC});
+endfunction
+
 function automatic void fstep_observe();
   seq_state_e state = core_seq_state;
   if (state != fstep_state) begin
     fstep_changes++;
     if (fstep_changes <= FSTEP_PATH_LIMIT)
       fstep_path = {fstep_path, $sformatf(" %s@%0d", state.name(), cycle - fstep_step_edge)};
+    if (fstep_holds(state) && !fstep_holds(fstep_state)) begin
+      fstep_inside = 0;
+      if (fstep_hold_edge < 0) fstep_hold_edge = cycle;
+    end
+    if (state == SEQ_WAIT_SIGNAL && fstep_wait_edge < 0) fstep_wait_edge = cycle;
+    if (state == SEQ_AGC && fstep_agc_edge < 0) fstep_agc_edge = cycle;
+
+    // After a loss of signal the re-acquisition is the REACQUIRE that follows AGC
     if (state == SEQ_REACQUIRE) begin
       fstep_reacquires++;
-      fstep_inside = 0;
-      if (fstep_reacquire_edge < 0) begin
+      if (fstep_reacquire_edge < 0 && (fstep_off_cycles == 0 || fstep_state == SEQ_AGC)) begin
         fstep_reacquire_edge = cycle;
         fstep_slips_entry = model.slips_late + model.slips_early;
+        fstep_reacquire_f = longint'($signed(model.loop.freq));
       end
     end
-    if (state == SEQ_TRACK && fstep_state == SEQ_REACQUIRE && fstep_return_edge < 0) begin
+    if (state == SEQ_TRACK && fstep_state == SEQ_REACQUIRE && fstep_reacquire_edge >= 0 &&
+        fstep_return_edge < 0) begin
       fstep_return_edge = cycle;
       fstep_slips_return = model.slips_late + model.slips_early;
     end
@@ -63,7 +89,7 @@ function automatic void fstep_observe();
     fstep_aligned_edge = cycle;
 
   // Frozen taps
-  if (state == SEQ_REACQUIRE) begin
+  if (fstep_holds(state)) begin
     if (fstep_inside == FSTEP_FROZEN_AFTER) begin
       fstep_frozen = core_coef;
       fstep_frozen_known = 1'b1;
@@ -71,7 +97,7 @@ function automatic void fstep_observe();
       fstep_taps_changed++;
       if (fstep_taps_first < 0) begin
         fstep_taps_first = cycle;
-        $display("[%0d] working taps changed in REACQUIRE: %s, frozen %s", cycle,
+        $display("[%0d] working taps changed in %s: %s, frozen %s", cycle, state.name(),
                  coef_text(core_coef), coef_text(fstep_frozen));
       end
     end
@@ -122,6 +148,16 @@ function automatic longint fstep_expected_f(real ppm);
   return -longint'(ppm * 1.0e-6 * real'(LANES) * real'(PI_STEPS) * 65536.0);
 endfunction
 
+// The line comes back at its new frequency. The channel integrates ppm while its amplitude is 0,
+// so the phase runs on through the loss.
+task automatic fstep_line_back(real new_ppm, real amplitude);
+  /*verilator no_inline_task*/
+  wait_cycles(fstep_off_cycles);
+  channel.ppm = new_ppm;
+  channel.amplitude = amplitude;
+  fstep_back_edge = cycle;
+endtask
+
 // COEF words of bank 0 as written from the taps file
 task automatic fstep_check_bank(stg_taps_file taps);
   /*verilator no_inline_task*/
@@ -152,6 +188,15 @@ endtask
 // At 16 lanes a block carries a tenth of the symbols, so the lines there take ten times the
 // offsets to give the loop the phase walk per cycle of 160 lanes. +fstep_jump_ui adds a phase
 // jump at the step, which takes lock away with the frequency unchanged.
+// With +fstep_off the line goes off (amplitude 0, the receiver's noise stays) at the step and
+// comes back +fstep_off cycles later at +fstep_ppm, phase-continuously. Signal detect falls and
+// raises LOS, the sequencer goes to WAIT_SIGNAL, where cdr_hold keeps f, and once the line is back
+// it runs the AGC state and re-acquires in the REACQUIRE that follows it. That REACQUIRE has
+// cdr_service 0 and aids every slip, so it must pull f to the line whatever the line returned at.
+// Adaptation stops from the loss, so the taps hold through WAIT_SIGNAL, AGC and REACQUIRE. A lock
+// window that the zero input closes before signal detect falls can end lock first, which puts a
+// REACQUIRE from TRACK ahead of WAIT_SIGNAL, so LOL is not checked there. The LOS bit is cleared
+// once the output is aligned after the return, and must stay clear to the end.
 task automatic test_freq_step();
   /*verilator no_inline_task*/
   stg_taps_file        taps = load_taps();
@@ -162,6 +207,9 @@ task automatic test_freq_step();
   real                 new_ppm;
   real                 jump;
   string               step;
+  string               held;
+  real                 level;
+  int                  off;
   int                  after;
   int                  tail;
   longint              budget;
@@ -174,6 +222,7 @@ task automatic test_freq_step();
   longint              line_delay;
   longint              step_edge;
   longint              lol_edge = -1;
+  longint              los_edge = -1;
   longint              done_edge = -1;
   longint              fail_edge = -1;
   longint              slips_before;
@@ -193,12 +242,17 @@ task automatic test_freq_step();
     return;
   end
   if (!$value$plusargs("fstep_jump_ui=%f", jump)) jump = 0.0;
+  if (!$value$plusargs("fstep_off=%d", off)) off = 0;
   if (!$value$plusargs("fstep_after=%d", after)) after = FSTEP_AFTER;
   if (!$value$plusargs("fstep_tail=%d", tail)) tail = FSTEP_TAIL;
+  fstep_off_cycles = off;
+  held = (off > 0) ? "WAIT_SIGNAL, AGC and REACQUIRE" : "REACQUIRE";
   budget = FSTEP_FALL_LIMIT + longint'(ctrl.t_acq) + longint'(ctrl.t_track);
+  if (off > 0) budget += longint'(off) + SIGNAL_SLACK + longint'(ctrl.t_agc);
   watchdog_limit = 2 * (BRINGUP_LIMIT + SIGNAL_SLACK) + after + budget + tail + 20000;
-  step = $sformatf("%s, %0.0f ppm to %0.0f ppm with a jump of %0.2f UI, SJ %0.2f UI, noise %0.2f",
-                   channel_name(), ppm, new_ppm, jump, jitter, noise);
+  step = $sformatf("%s, %0.0f ppm to %0.0f ppm with a jump of %0.2f UI%s, SJ %0.2f UI, noise %0.2f",
+                   channel_name(), ppm, new_ppm, jump,
+                   (off > 0) ? $sformatf(" and the line off %0d cycles", off) : "", jitter, noise);
   seq_trace_windows();
 
   // Bring-up with the noise on from the signal
@@ -263,22 +317,29 @@ task automatic test_freq_step();
   fstep_step_edge = cycle;
   fstep_state = core_seq_state;
   fstep_watching = 1'b1;
-  channel.ppm = new_ppm;
+  level = channel.amplitude;
+  if (off > 0) channel.amplitude = 0.0;
+  else channel.ppm = new_ppm;
   channel.phase_offset += jump;
   sink.armed = 1'b0;
   seq_irq_cycle = -1;
   slips_before = model.slips_late + model.slips_early;
   aided_before = model.slips_aided;
-  $display("line %0.0f ppm to %0.0f ppm at edge %0d, drift %0.3f UI with the jump", ppm, new_ppm,
-           step_edge, channel.drift_ui());
+  $display("line %0.0f ppm to %0.0f ppm at edge %0d, off for %0d cycles, drift %0.3f UI with the jump",
+           ppm, new_ppm, step_edge, off, channel.drift_ui());
   fork
     fstep_resink();
   join_none
+  if (off > 0)
+    fork
+      fstep_line_back(new_ppm, level);
+    join_none
 
   // Events until BRINGUP_DONE or BRINGUP_FAIL, or the budget
   while (cycle - step_edge < budget && done_edge < 0 && fail_edge < 0) begin
     irq_status(status);
     if (status[EV_LOL] && lol_edge < 0) lol_edge = cycle;
+    if (status[EV_LOS] && los_edge < 0) los_edge = cycle;
     if (status[EV_BRINGUP_DONE] && done_edge < 0) done_edge = cycle;
     if (status[EV_BRINGUP_FAIL] && fail_edge < 0) fail_edge = cycle;
   end
@@ -291,20 +352,50 @@ task automatic test_freq_step();
            (fail_edge < 0) ? -1 : fail_edge - step_edge,
            (fstep_fail_edge < 0) ? -1 : fstep_fail_edge - step_edge);
   $display("after the step: states%s", fstep_path);
+  if (off > 0)
+    $display("after the loss: LOS read %0d cycles after it, WAIT_SIGNAL entered after %0d, line back after %0d, AGC entered %0d cycles after that, REACQUIRE from AGC %0d cycles after AGC",
+             (los_edge < 0) ? -1 : los_edge - step_edge,
+             (fstep_wait_edge < 0) ? -1 : fstep_wait_edge - step_edge,
+             (fstep_back_edge < 0) ? -1 : fstep_back_edge - step_edge,
+             (fstep_agc_edge < 0 || fstep_back_edge < 0) ? -1 : fstep_agc_edge - fstep_back_edge,
+             (fstep_reacquire_edge < 0 || fstep_agc_edge < 0) ? -1 :
+             fstep_reacquire_edge - fstep_agc_edge);
+  $display("after the step: f %0d at the REACQUIRE entry, %0d before the step, %0d for the new line",
+           fstep_reacquire_f, f_before, fstep_expected_f(new_ppm));
   $display("after the step: slips classified by the model %0d to REACQUIRE, %0d in REACQUIRE, %0d in all to the end of the wait, %0d of them aided",
            (fstep_slips_entry < 0) ? slips_model - slips_before : fstep_slips_entry - slips_before,
            (fstep_slips_entry < 0) ? 0 : ((fstep_slips_return < 0) ? slips_model :
            fstep_slips_return) - fstep_slips_entry, slips_model - slips_before,
            model.slips_aided - aided_before);
-  $display("after the step: working taps frozen %0d cycles after REACQUIRE entry, %0d REACQUIRE cycles differ",
-           FSTEP_FROZEN_AFTER, fstep_taps_changed);
+  $display("after the step: working taps frozen %0d cycles after leaving TRACK, %0d cycles in %s differ",
+           FSTEP_FROZEN_AFTER, fstep_taps_changed, held);
 
-  // Loss of lock, re-acquisition and the frozen taps
-  expect_that(lol_edge >= 0, "LOL raised after the step");
-  expect_that(fstep_reacquire_edge >= 0 && fstep_reacquire_edge - step_edge <= FSTEP_FALL_LIMIT,
-              $sformatf("sequencer enters REACQUIRE within %0d cycles of the step (after %0d)",
-                        FSTEP_FALL_LIMIT, (fstep_reacquire_edge < 0) ? -1 :
-                        fstep_reacquire_edge - step_edge));
+  // Loss of lock or of signal, re-acquisition and the frozen taps
+  if (off == 0) begin
+    expect_that(lol_edge >= 0, "LOL raised after the step");
+    expect_that(fstep_reacquire_edge >= 0 && fstep_reacquire_edge - step_edge <= FSTEP_FALL_LIMIT,
+                $sformatf("sequencer enters REACQUIRE within %0d cycles of the step (after %0d)",
+                          FSTEP_FALL_LIMIT, (fstep_reacquire_edge < 0) ? -1 :
+                          fstep_reacquire_edge - step_edge));
+  end else begin
+    expect_that(los_edge >= 0, "LOS raised after the line went off");
+    expect_that(fstep_wait_edge >= 0 && fstep_wait_edge - step_edge <= FSTEP_LOS_LIMIT &&
+                fstep_wait_edge < step_edge + off, $sformatf(
+                "sequencer enters WAIT_SIGNAL within %0d cycles of the loss and before the line is back after %0d (after %0d)",
+                FSTEP_LOS_LIMIT, off, (fstep_wait_edge < 0) ? -1 : fstep_wait_edge - step_edge));
+    expect_that(fstep_back_edge >= 0 && fstep_agc_edge > fstep_back_edge &&
+                fstep_agc_edge - fstep_back_edge <= SIGNAL_SLACK, $sformatf(
+                "sequencer enters AGC within %0d cycles of the line's return (after %0d)",
+                SIGNAL_SLACK, (fstep_agc_edge < 0 || fstep_back_edge < 0) ? -1 :
+                fstep_agc_edge - fstep_back_edge));
+
+    // A timer t leaves its state on the edge that ends the state's (t + 1)-th cycle
+    expect_that(fstep_reacquire_edge >= 0 && fstep_agc_edge >= 0 &&
+                fstep_reacquire_edge - fstep_agc_edge == longint'(ctrl.t_agc) + 1, $sformatf(
+                "sequencer enters REACQUIRE from AGC t_agc %0d cycles after the AGC state's first (after %0d)",
+                ctrl.t_agc, (fstep_reacquire_edge < 0 || fstep_agc_edge < 0) ? -1 :
+                fstep_reacquire_edge - fstep_agc_edge));
+  end
   expect_that(fail_edge < 0 && fstep_fail_edge < 0, $sformatf(
               "no BRINGUP_FAIL: read %0d and FAIL entered %0d cycles after the step",
               (fail_edge < 0) ? -1 : fail_edge - step_edge,
@@ -314,10 +405,11 @@ task automatic test_freq_step();
               "REACQUIRE locks and returns to TRACK within t_acq %0d (after %0d)", ctrl.t_acq,
               (fstep_return_edge < 0) ? -1 : fstep_return_edge - fstep_reacquire_edge));
   expect_that(done_edge >= 0, $sformatf("BRINGUP_DONE within %0d cycles of the step", budget));
-  expect_that(fstep_reacquire_edge < 0 || (fstep_frozen_known && fstep_taps_changed == 0),
+  expect_that(fstep_hold_edge < 0 || (fstep_frozen_known && fstep_taps_changed == 0),
               $sformatf(
-              "working taps kept through REACQUIRE: %0d cycles differ, first %0d cycles after the step",
-              fstep_taps_changed, (fstep_taps_first < 0) ? -1 : fstep_taps_first - step_edge));
+              "working taps kept through %s: %0d cycles differ, first %0d cycles after the step",
+              held, fstep_taps_changed, (fstep_taps_first < 0) ? -1 : fstep_taps_first - step_edge
+              ));
   if (done_edge < 0 || fstep_return_edge < 0) begin
     fstep_watching = 1'b0;
     fstep_snapshot("end", cdr, freq, set_word);
@@ -343,6 +435,7 @@ task automatic test_freq_step();
     return;
   end
   delay = sink.delay;
+  if (off > 0) irq_clear(32'(1 << EV_LOS));
   $display("sink aligned at delay %0d on edge %0d, %0d cycles after the return and %0d after BRINGUP_DONE on irq, output moved by %0d symbols",
            delay, fstep_aligned_edge, fstep_aligned_edge - fstep_return_edge,
            fstep_aligned_edge - fstep_sink_edge, fstep_line_delay() - line_delay);
